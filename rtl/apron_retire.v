@@ -1,0 +1,61 @@
+// apron-trace retire unit: turns each active completion into a retire event and judges the
+// register writeback of the cycle against the completing entry (orphan writeback).
+`include "apron_defs.vh"
+
+module apron_retire #(
+    parameter integer XLEN = 32
+) (
+    input  wire            check_active,
+    input  wire            cap_exec_fire,
+    input  wire            cap_exec_kill,
+    input  wire            cap_exec_redirect,
+    input  wire            cap_wb_en,
+    input  wire [     4:0] cap_wb_rd,
+    input  wire [XLEN-1:0] cap_wb_data,
+    input  wire            comp_valid,
+    input  wire            comp_tracked,
+    input  wire [XLEN-1:0] comp_pc,
+    input  wire [    31:0] comp_instr,
+    input  wire [     4:0] comp_dst,
+    input  wire            comp_dst_valid,
+    input  wire [XLEN-1:0] expected_pc,
+    output wire            orphan_flag,
+    output wire            ev_valid,
+    output wire            ev_killed,
+    output wire [XLEN-1:0] ev_pc,
+    output wire [    31:0] ev_instr,
+    output wire            ev_wb,
+    output wire [XLEN-1:0] ev_wb_data,
+    output wire            ev_redirect,
+    output wire            ev_untracked,
+    output wire            retire_inc
+);
+
+  // A write to x0 is not a register write and is ignored by every check.
+  wire reg_write;
+  wire untracked;
+  wire dst_match;
+  wire write_accepted;
+
+  assign reg_write = cap_wb_en && (cap_wb_rd != 5'd0);
+  assign untracked = comp_valid && !comp_tracked;
+  assign dst_match = comp_valid && comp_tracked && comp_dst_valid && (comp_dst == cap_wb_rd);
+
+  // A writeback belongs to the completion of its cycle: a stored entry with that very
+  // destination, or an untracked completion, whose destination is unknown and accepted.
+  // No fire, an underrun fire (fire without comp_valid) and any other entry leave it orphan.
+  assign write_accepted = cap_exec_fire && (dst_match || untracked);
+  assign orphan_flag = check_active && reg_write && !write_accepted;
+
+  assign ev_valid = check_active && comp_valid;
+  assign ev_killed = cap_exec_kill;
+  assign ev_pc = comp_tracked ? comp_pc : expected_pc;
+  assign ev_instr = comp_tracked ? comp_instr : 32'd0;
+  assign ev_wb = reg_write;
+  // The record carries WB DATA only with a register write.
+  assign ev_wb_data = reg_write ? cap_wb_data : {XLEN{1'b0}};
+  assign ev_redirect = cap_exec_redirect && !cap_exec_kill;
+  assign ev_untracked = untracked;
+  assign retire_inc = ev_valid && !cap_exec_kill;
+
+endmodule
