@@ -1,0 +1,572 @@
+/* Self-test of the core model: every program on both pipelines, every BYPASS and REDIRECT_LAT,
+   checking each program's own verdict, architectural agreement across configurations and the
+   tap contract on every cycle; then each fault kind, checking its ground truth against the pins. */
+#include "core_model.h"
+#include "core_decode.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define CYCLE_LIMIT      200000u
+#define IDLE_TAIL        8          /* cycles run past core_done() to check the core stays idle */
+#define STORED_LIMIT     64
+#define FETCH_LOG_LIMIT  64
+#define FLAG_LOG_LIMIT   16
+#define PROGRAM_LIMIT    256
+#define RESULT_REG       10         /* a0: each program leaves 0 here on pass */
+
+/* ---- a pin-level checker after the specification's monitor rules --------------------------- */
+
+typedef struct {
+    uint64_t       pc;
+    core_decoded_t dec;
+    int            wrong_path;
+} entry_t;
+
+typedef struct {
+    int      strict;               /* fault-free run: every contract detail must hold exactly */
+    int      xlen;
+    int      stages;
+    int      sb_size;
+    int      bypass;
+    int      redirect_lat;
+    unsigned epoch_mask;
+
+    entry_t  stored[STORED_LIMIT];
+    int      stored_count;
+    int      in_flight;            /* stored plus untracked */
+    int      untracked;
+
+    int      epoch_set;
+    unsigned epoch;
+    int      expected_set;
+    uint64_t expected_pc;
+    int      window_open;
+    uint64_t window_target;
+    unsigned window_epoch;
+    uint64_t window_deadline;
+
+    /* contract tracking from the pins */
+    int      pending;              /* a redirect whose target fetch has not been seen */
+    uint64_t pending_target;
+    unsigned pending_epoch;
+    uint64_t pending_due;
+    int      fetched_any;
+    uint64_t last_fetch_pc;
+    unsigned last_fetch_epoch;
+    uint64_t fetch_log_pc[FETCH_LOG_LIMIT];
+    unsigned fetch_log_epoch[FETCH_LOG_LIMIT];
+    int      fetch_log_head;
+    int      fetch_log_count;
+
+    uint64_t retires;
+    int      errors;
+    char     first_error[256];
+} checker_t;
+
+static uint64_t as_xlen(const checker_t *ck, uint64_t value)
+{
+    return ck->xlen == 32 ? (value & 0xffffffffull) : value;
+}
+
+static void contract_error(checker_t *ck, uint64_t cycle, const char *fmt, ...)
+{
+    va_list ap;
+    if (ck->errors++ > 0)
+        return;
+    int prefix = snprintf(ck->first_error, sizeof ck->first_error, "cycle %llu: ", (unsigned long long)cycle);
+    va_start(ap, fmt);
+    vsnprintf(ck->first_error + prefix, sizeof ck->first_error - (size_t)prefix, fmt, ap);
+    va_end(ap);
+}
+
+static void checker_init(checker_t *ck, const core_config_t *cfg, int strict)
+{
+    memset(ck, 0, sizeof *ck);
+    ck->strict = strict;
+    ck->xlen = cfg->xlen;
+    ck->stages = cfg->stages;
+    ck->sb_size = cfg->stages == 2 ? 1 : cfg->sb_size;
+    ck->bypass = cfg->bypass;
+    ck->redirect_lat = cfg->redirect_lat;
+    ck->epoch_mask = (1u << cfg->epoch_w) - 1;
+}
+
+static void fetch_log_push(checker_t *ck, uint64_t pc, unsigned epoch)
+{
+    int at;
+    if (ck->fetch_log_count == FETCH_LOG_LIMIT) {
+        ck->fetch_log_head = (ck->fetch_log_head + 1) % FETCH_LOG_LIMIT;
+        ck->fetch_log_count--;
+    }
+    at = (ck->fetch_log_head + ck->fetch_log_count) % FETCH_LOG_LIMIT;
+    ck->fetch_log_pc[at] = pc;
+    ck->fetch_log_epoch[at] = epoch;
+    ck->fetch_log_count++;
+}
+
+/* Decode may take only fetched instructions, in fetch order; fetch may drop unissued ones. */
+static int fetch_log_take(checker_t *ck, uint64_t pc, unsigned epoch)
+{
+    while (ck->fetch_log_count > 0) {
+        int at = ck->fetch_log_head;
+        ck->fetch_log_head = (ck->fetch_log_head + 1) % FETCH_LOG_LIMIT;
+        ck->fetch_log_count--;
+        if (ck->fetch_log_pc[at] == pc && ck->fetch_log_epoch[at] == epoch)
+            return 1;
+    }
+    return 0;
+}
+
+/* Checks one cycle of pins; returns the class vector the monitor rules raise in it. */
+static unsigned check_cycle(checker_t *ck, uint64_t cycle, const tap_pins_t *pins)
+{
+    unsigned cls = 0;
+    int start_in_flight = ck->in_flight;
+    int untracked_at_start = ck->untracked;
+    int issued = 0;
+    entry_t incoming;
+    int rp_redirect = 0;
+
+    if (ck->strict) {
+        if (pins->exec_kill && !pins->exec_fire)
+            contract_error(ck, cycle, "kill without fire");
+        if (pins->exec_redirect && (!pins->exec_fire || pins->exec_kill))
+            contract_error(ck, cycle, "redirect without a live fire");
+        if (pins->wb_en && (!pins->exec_fire || pins->exec_kill || pins->wb_rd == 0))
+            contract_error(ck, cycle, "writeback outside a right-path completion");
+        if (pins->dmem_write && !pins->dmem_valid)
+            contract_error(ck, cycle, "memory write without request");
+        if (pins->pipe_empty != (start_in_flight == 0 && !ck->pending))
+            contract_error(ck, cycle, "pipe_empty %d with %d in flight, redirect pending %d",
+                           pins->pipe_empty, start_in_flight, ck->pending);
+    }
+
+    /* Fetch: sequential within an epoch; a new epoch starts at the redirect target on time. */
+    if (pins->fetch_valid) {
+        unsigned fetch_epoch = pins->fetch_epoch & ck->epoch_mask;
+        if (ck->strict && ck->fetched_any) {
+            if (ck->pending && fetch_epoch == ck->pending_epoch) {
+                if (pins->fetch_pc != ck->pending_target || cycle != ck->pending_due)
+                    contract_error(ck, cycle, "target fetch at 0x%llx, expected 0x%llx in cycle %llu",
+                                   (unsigned long long)pins->fetch_pc, (unsigned long long)ck->pending_target,
+                                   (unsigned long long)ck->pending_due);
+            } else if (fetch_epoch != ck->last_fetch_epoch) {
+                contract_error(ck, cycle, "fetch epoch changed without a redirect");
+            } else if (pins->fetch_pc != as_xlen(ck, ck->last_fetch_pc + 4)) {
+                contract_error(ck, cycle, "non-sequential fetch at 0x%llx", (unsigned long long)pins->fetch_pc);
+            }
+        }
+        if (ck->pending && fetch_epoch == ck->pending_epoch)
+            ck->pending = 0;
+        ck->fetched_any = 1;
+        ck->last_fetch_pc = pins->fetch_pc;
+        ck->last_fetch_epoch = fetch_epoch;
+        fetch_log_push(ck, pins->fetch_pc, fetch_epoch);
+        if (ck->window_open && fetch_epoch == ck->window_epoch) {
+            ck->window_open = 0;
+            if (pins->fetch_pc != ck->window_target)
+                cls |= 1u << CLASS_REDIRECT;
+        }
+    } else if (ck->strict && ck->pending && cycle == ck->pending_due) {
+        contract_error(ck, cycle, "no target fetch in its cycle");
+    }
+    if (ck->window_open && cycle == ck->window_deadline) {
+        ck->window_open = 0;
+        cls |= 1u << CLASS_REDIRECT;
+    }
+
+    /* Issue: the RAW search sees the entries in flight at the start of the cycle. */
+    if (pins->decode_fire) {
+        unsigned decode_epoch = pins->decode_epoch & ck->epoch_mask;
+        issued = 1;
+        memset(&incoming, 0, sizeof incoming);
+        incoming.pc = pins->decode_pc;
+        core_decode(pins->decode_instr, ck->xlen, &incoming.dec);
+        if (!ck->epoch_set) {
+            ck->epoch_set = 1;
+            ck->epoch = decode_epoch;
+        }
+        incoming.wrong_path = decode_epoch != ck->epoch;
+        if (ck->strict && !fetch_log_take(ck, pins->decode_pc, decode_epoch))
+            contract_error(ck, cycle, "issue of 0x%llx that was not fetched in order", (unsigned long long)pins->decode_pc);
+        if (!untracked_at_start) {
+            int sources[2] = { incoming.dec.rs1, incoming.dec.rs2 };
+            for (int k = 0; k < 2; k++) {
+                if (sources[k] <= 0)
+                    continue;
+                for (int i = 0; i < ck->stored_count; i++) {
+                    int completing = i == 0 && pins->exec_fire;
+                    if (ck->stored[i].dec.rd != sources[k])
+                        continue;
+                    if (!completing || ck->bypass == 0 ||
+                        (ck->bypass == 1 && ck->stored[i].dec.kind == CORE_KIND_LOAD))
+                        cls |= 1u << CLASS_RAW;
+                }
+            }
+        }
+        if (!ck->untracked && start_in_flight + 1 - (pins->exec_fire ? 1 : 0) > ck->sb_size) {
+            cls |= 1u << CLASS_OVERRUN;
+            ck->untracked = 1;
+        }
+        if (!ck->untracked && ck->stored_count < STORED_LIMIT)
+            ck->stored[ck->stored_count++] = incoming;
+        ck->in_flight++;
+        if (ck->strict && ck->stages == 2 && !pins->exec_fire &&
+            !(incoming.dec.kind == CORE_KIND_LOAD && !incoming.wrong_path))
+            contract_error(ck, cycle, "two-stage issue without completion");
+    }
+
+    /* Memory requests by the oldest in-flight instruction. */
+    if (pins->dmem_valid) {
+        const entry_t *oldest = ck->stored_count > 0 ? &ck->stored[0] : NULL;
+        if (pins->dmem_write && oldest != NULL && oldest->wrong_path)
+            cls |= 1u << CLASS_STALE_MEM;
+        if (ck->strict) {
+            if (oldest == NULL)
+                contract_error(ck, cycle, "memory request with nothing in flight");
+            else if (pins->dmem_write && !(pins->exec_fire && oldest->dec.kind == CORE_KIND_STORE))
+                contract_error(ck, cycle, "memory write not by a completing store");
+            else if (!pins->dmem_write && (pins->exec_fire || oldest->dec.kind != CORE_KIND_LOAD || oldest->wrong_path))
+                contract_error(ck, cycle, "memory read not by a right-path load starting its wait");
+        }
+    }
+
+    /* Completion of the oldest, counting a same-cycle insert. */
+    if (pins->exec_fire) {
+        if (start_in_flight == 0 && !issued) {
+            cls |= 1u << CLASS_OVERRUN;                       /* underrun */
+            if (pins->wb_en && pins->wb_rd != 0)
+                cls |= 1u << CLASS_ORPHAN;
+        } else if (ck->stored_count > 0) {
+            entry_t entry = ck->stored[0];
+            memmove(&ck->stored[0], &ck->stored[1], sizeof(entry_t) * (size_t)(ck->stored_count - 1));
+            ck->stored_count--;
+            ck->in_flight--;
+            if (pins->wb_en && pins->wb_rd != 0 && (entry.dec.rd == 0 || entry.dec.rd != pins->wb_rd))
+                cls |= 1u << CLASS_ORPHAN;
+            if (entry.wrong_path) {
+                if (!pins->exec_kill)
+                    cls |= 1u << CLASS_PCSEQ;
+                if (pins->wb_en && pins->wb_rd != 0)
+                    cls |= 1u << CLASS_STALE_REG;
+            } else if (pins->exec_kill) {
+                cls |= 1u << CLASS_PCSEQ;                     /* skipped retire */
+                ck->expected_set = 1;
+                ck->expected_pc = as_xlen(ck, entry.pc + 4);
+            } else {
+                if (ck->expected_set && entry.pc != ck->expected_pc)
+                    cls |= 1u << CLASS_PCSEQ;
+                ck->expected_set = 1;
+                ck->expected_pc = pins->exec_redirect ? pins->exec_target : as_xlen(ck, entry.pc + 4);
+                if (pins->exec_redirect && (entry.dec.kind == CORE_KIND_BRANCH || entry.dec.kind == CORE_KIND_JAL) &&
+                    pins->exec_target != as_xlen(ck, entry.pc + (uint64_t)entry.dec.imm))
+                    cls |= 1u << CLASS_PCSEQ;
+                if (!pins->exec_redirect && entry.dec.kind == CORE_KIND_JAL && entry.dec.imm != 4)
+                    cls |= 1u << CLASS_PCSEQ;
+                rp_redirect = pins->exec_redirect;
+                ck->retires++;
+                if (ck->strict && entry.dec.rd != 0 && !(pins->wb_en && pins->wb_rd == entry.dec.rd))
+                    contract_error(ck, cycle, "right-path completion of 0x%llx without its writeback",
+                                   (unsigned long long)entry.pc);
+            }
+            if (ck->strict && pins->exec_kill != entry.wrong_path)
+                contract_error(ck, cycle, "kill %d on a %s-path completion", pins->exec_kill,
+                               entry.wrong_path ? "wrong" : "right");
+        } else {
+            /* untracked: taken as right-path at the expected PC */
+            ck->in_flight--;
+            if (!pins->exec_kill) {
+                ck->expected_pc = pins->exec_redirect ? pins->exec_target : as_xlen(ck, ck->expected_pc + 4);
+                rp_redirect = pins->exec_redirect;
+                ck->retires++;
+            }
+        }
+    } else if (pins->wb_en && pins->wb_rd != 0) {
+        cls |= 1u << CLASS_ORPHAN;
+    }
+
+    if (rp_redirect) {
+        if (ck->window_open)
+            cls |= 1u << CLASS_REDIRECT;
+        for (int i = 0; i < ck->stored_count; i++)
+            ck->stored[i].wrong_path = 1;
+        ck->epoch = (ck->epoch + 1) & ck->epoch_mask;
+        ck->window_open = 1;
+        ck->window_target = pins->exec_target;
+        ck->window_epoch = ck->epoch;
+        ck->window_deadline = cycle + (uint64_t)ck->redirect_lat;
+        if (ck->strict && ck->pending)
+            contract_error(ck, cycle, "redirect while another is pending");
+        ck->pending = 1;
+        ck->pending_target = pins->exec_target;
+        ck->pending_epoch = ck->epoch;
+        ck->pending_due = cycle + (uint64_t)ck->redirect_lat;
+    }
+    if (ck->in_flight == 0)
+        ck->untracked = 0;
+    if (ck->strict && cls != 0)
+        contract_error(ck, cycle, "monitor rules raise class vector 0x%02x", cls);
+    return cls;
+}
+
+/* ---- runs -------------------------------------------------------------------------------- */
+
+typedef struct {
+    int      ok;
+    char     why[320];
+    uint64_t regs[32];
+    uint64_t retired;
+    uint64_t cycles;
+    int      flag_count;
+    uint64_t flag_cycle[FLAG_LOG_LIMIT];
+    unsigned flag_class[FLAG_LOG_LIMIT];
+    uint64_t first_flag_cycle;
+    int      any_flag;
+} run_result_t;
+
+static void describe(char *out, size_t size, const char *path, const core_config_t *cfg)
+{
+    snprintf(out, size, "%s stages=%d bypass=%d lat=%d sb=%d epoch_w=%d mem_lat=%d seed=%u", path,
+             cfg->stages, cfg->bypass, cfg->redirect_lat, cfg->sb_size, cfg->epoch_w, cfg->mem_lat_max,
+             (unsigned)cfg->seed);
+}
+
+static void run_program(const char *path, const core_config_t *cfg, fault_kind_t fault, uint64_t not_before,
+                        run_result_t *result)
+{
+    checker_t ck;
+    tap_pins_t pins;
+    const char *err;
+    int strict = fault == FAULT_NONE;
+
+    memset(result, 0, sizeof *result);
+    if (core_init(cfg, path) != 0) {
+        snprintf(result->why, sizeof result->why, "core_init failed: %s", core_error() ? core_error() : "?");
+        return;
+    }
+    if (fault != FAULT_NONE)
+        core_arm_fault(fault, not_before);
+    checker_init(&ck, cfg, strict);
+    while (!core_done() && core_cycle() < CYCLE_LIMIT) {
+        uint64_t now = core_cycle();
+        unsigned cls;
+        core_step(&pins);
+        cls = check_cycle(&ck, now, &pins);
+        if (cls != 0) {
+            if (!result->any_flag)
+                result->first_flag_cycle = now;
+            result->any_flag = 1;
+            if (result->flag_count < FLAG_LOG_LIMIT) {
+                result->flag_cycle[result->flag_count] = now;
+                result->flag_class[result->flag_count] = cls;
+                result->flag_count++;
+            }
+        }
+    }
+    result->cycles = core_cycle();
+    result->retired = core_retired();
+    for (int i = 0; i < 32; i++)
+        result->regs[i] = core_reg(i);
+    err = core_error();
+    if (err != NULL) {
+        snprintf(result->why, sizeof result->why, "model stopped: %s", err);
+        return;
+    }
+    if (!core_done()) {
+        snprintf(result->why, sizeof result->why, "no end within %u cycles", CYCLE_LIMIT);
+        return;
+    }
+    if (strict) {
+        for (int i = 0; i < IDLE_TAIL; i++) {
+            uint64_t now = core_cycle();
+            core_step(&pins);
+            check_cycle(&ck, now, &pins);
+            if (pins.fetch_valid || pins.decode_fire || pins.exec_fire || pins.wb_en || pins.dmem_valid ||
+                !pins.pipe_empty)
+                contract_error(&ck, now, "activity after the end");
+        }
+        if (ck.retires != result->retired)
+            contract_error(&ck, result->cycles, "checker saw %llu retires, model reports %llu",
+                           (unsigned long long)ck.retires, (unsigned long long)result->retired);
+        if (ck.errors > 0) {
+            snprintf(result->why, sizeof result->why, "tap contract (%d errors), first: %s", ck.errors, ck.first_error);
+            return;
+        }
+    }
+    if (result->regs[RESULT_REG] != 0) {
+        snprintf(result->why, sizeof result->why, "program check %llu failed", (unsigned long long)result->regs[RESULT_REG]);
+        return;
+    }
+    result->ok = 1;
+}
+
+/* ---- main ---------------------------------------------------------------------------------- */
+
+static const char *fault_name(fault_kind_t k)
+{
+    static const char *names[FAULT_KIND_COUNT] = {
+        "none", "skip_raw_stall", "wrong_path_wb", "wrong_path_store", "late_target_fetch",
+        "misdirected_fetch", "skip_retire", "wrong_target", "spurious_wb", "misdirected_wb",
+        "sb_overfill", "dup_retire"
+    };
+    return names[k];
+}
+
+static int expected_class(fault_kind_t k)
+{
+    switch (k) {
+    case FAULT_SKIP_RAW_STALL: return CLASS_RAW;
+    case FAULT_WRONG_PATH_WB: return CLASS_STALE_REG;
+    case FAULT_WRONG_PATH_STORE: return CLASS_STALE_MEM;
+    case FAULT_LATE_TARGET_FETCH:
+    case FAULT_MISDIRECTED_FETCH: return CLASS_REDIRECT;
+    case FAULT_SKIP_RETIRE:
+    case FAULT_WRONG_TARGET: return CLASS_PCSEQ;
+    case FAULT_SPURIOUS_WB:
+    case FAULT_MISDIRECTED_WB: return CLASS_ORPHAN;
+    default: return CLASS_OVERRUN;
+    }
+}
+
+int main(int argc, char **argv)
+{
+    static const int sb_sizes[] = { 1, 2, 4, 8 };
+    static const uint64_t fault_starts[] = { 10, 150, 700 };
+    int failures = 0, runs = 0;
+    int fired[FAULT_KIND_COUNT] = { 0 }, fault_runs[FAULT_KIND_COUNT] = { 0 };
+    char name[512];
+
+    if (argc < 2) {
+        fprintf(stderr, "usage: %s PROGRAM.elf...\n", argv[0]);
+        return 2;
+    }
+    for (int arg = 1; arg < argc; arg++) {
+        const char *path = argv[arg];
+        int xlen = core_elf_xlen(path);
+        run_result_t base, result;
+        int have_base = 0, index = 0;
+        uint64_t most_cycles = 0;
+        if (xlen == 0) {
+            printf("FAIL %s: not a RISC-V ELF\n", path);
+            failures++;
+            continue;
+        }
+        /* Fault-free runs over the configuration space. */
+        for (int stages = 2; stages <= 3; stages++)
+            for (int sb = 0; sb < (stages == 2 ? 1 : 4); sb++)
+                for (int bypass = 0; bypass <= 2; bypass++)
+                    for (int lat = 1; lat <= 3; lat++) {
+                        core_config_t cfg;
+                        memset(&cfg, 0, sizeof cfg);
+                        cfg.xlen = xlen;
+                        cfg.stages = stages;
+                        cfg.bypass = bypass;
+                        cfg.redirect_lat = lat;
+                        cfg.sb_size = stages == 2 ? 1 : sb_sizes[sb];
+                        cfg.epoch_w = 1 + index % 4;
+                        cfg.mem_lat_max = stages == 2 ? 1 + index % 4 : cfg.sb_size + 4;
+                        cfg.seed = 1u + (unsigned)index * 7919u;
+                        index++;
+                        runs++;
+                        run_program(path, &cfg, FAULT_NONE, 0, &result);
+                        describe(name, sizeof name, path, &cfg);
+                        if (!result.ok) {
+                            printf("FAIL %s: %s\n", name, result.why);
+                            failures++;
+                            continue;
+                        }
+                        if (result.cycles > most_cycles)
+                            most_cycles = result.cycles;
+                        if (!have_base) {
+                            base = result;
+                            have_base = 1;
+                        } else if (memcmp(base.regs, result.regs, sizeof result.regs) != 0 || base.retired != result.retired) {
+                            printf("FAIL %s: architectural state differs from the first configuration\n", name);
+                            failures++;
+                        }
+                    }
+        if (!have_base)
+            continue;
+        printf("ok   %s: %d configurations, %llu retired, at most %llu cycles\n", path, index,
+               (unsigned long long)base.retired, (unsigned long long)most_cycles);
+
+        /* One fault per run: the program must still pass and the pins must show the class. */
+        for (int k = FAULT_NONE + 1; k < FAULT_KIND_COUNT; k++)
+            for (int stages = 2; stages <= 3; stages++)
+                for (int variant = 0; variant < 4; variant++)
+                    for (size_t s = 0; s < sizeof fault_starts / sizeof fault_starts[0]; s++) {
+                        core_config_t cfg;
+                        const fault_record_t *rec;
+                        int cls = expected_class((fault_kind_t)k);
+                        memset(&cfg, 0, sizeof cfg);
+                        cfg.xlen = xlen;
+                        cfg.stages = stages;
+                        cfg.bypass = variant % 3;
+                        cfg.redirect_lat = 1 + variant % 3;
+                        cfg.sb_size = stages == 2 ? 1 : (variant < 2 ? 2 : 8);
+                        cfg.epoch_w = 1 + variant;
+                        cfg.mem_lat_max = stages == 2 ? 3 : cfg.sb_size + 4;
+                        cfg.seed = 77u + (unsigned)(variant * 13 + k);
+                        runs++;
+                        fault_runs[k]++;
+                        run_program(path, &cfg, (fault_kind_t)k, fault_starts[s], &result);
+                        describe(name, sizeof name, path, &cfg);
+                        if (!result.ok) {
+                            printf("FAIL %s fault %s@%llu: %s\n", name, fault_name((fault_kind_t)k),
+                                   (unsigned long long)fault_starts[s], result.why);
+                            failures++;
+                            continue;
+                        }
+                        if (memcmp(base.regs, result.regs, sizeof result.regs) != 0) {
+                            printf("FAIL %s fault %s: architectural state changed\n", name,
+                                   fault_name((fault_kind_t)k));
+                            failures++;
+                        }
+                        if (core_fault_count() == 0) {
+                            if (result.any_flag) {
+                                printf("FAIL %s fault %s: flags without a fired fault\n", name,
+                                       fault_name((fault_kind_t)k));
+                                failures++;
+                            }
+                            continue;
+                        }
+                        rec = core_fault(0);
+                        fired[k]++;
+                        if (core_fault_count() != 1 || rec->kind != (fault_kind_t)k || rec->class_bit != cls ||
+                            rec->pin_cycle < fault_starts[s]) {
+                            printf("FAIL %s fault %s: bad ground-truth record\n", name, fault_name((fault_kind_t)k));
+                            failures++;
+                            continue;
+                        }
+                        if (stages == 2 && (k == FAULT_SKIP_RAW_STALL || k == FAULT_SB_OVERFILL)) {
+                            printf("FAIL %s fault %s: fired on a two-stage core\n", name, fault_name((fault_kind_t)k));
+                            failures++;
+                        }
+                        {
+                            int seen = 0;
+                            for (int i = 0; i < result.flag_count; i++)
+                                if (result.flag_cycle[i] == rec->pin_cycle && (result.flag_class[i] & (1u << cls)))
+                                    seen = 1;
+                            if (!seen || result.first_flag_cycle < rec->pin_cycle) {
+                                printf("FAIL %s fault %s@%llu: class %d %s at pin cycle %llu (first flag %llu)\n",
+                                       name, fault_name((fault_kind_t)k), (unsigned long long)fault_starts[s], cls,
+                                       seen ? "seen, but earlier flags" : "not raised",
+                                       (unsigned long long)rec->pin_cycle, (unsigned long long)result.first_flag_cycle);
+                                failures++;
+                            }
+                        }
+                    }
+    }
+    for (int k = FAULT_NONE + 1; k < FAULT_KIND_COUNT; k++) {
+        printf("fault %-18s fired in %4d of %4d runs\n", fault_name((fault_kind_t)k), fired[k], fault_runs[k]);
+        if (fired[k] == 0) {
+            printf("FAIL fault %s never found a place to fire\n", fault_name((fault_kind_t)k));
+            failures++;
+        }
+    }
+    printf("%s: %d runs, %d failures\n", failures == 0 ? "PASS" : "FAIL", runs, failures);
+    return failures == 0 ? 0 : 1;
+}
