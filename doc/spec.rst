@@ -451,7 +451,8 @@ offset  name            access  reset         fields
 ======  ==============  ======  ============  ======================================================
 
 Capture registers reset to zero. CLEAR_COUNTERS clears CLASS_COUNT, RETIRED, DROPPED and
-RECORDS, never CYCLE.
+RECORDS, never CYCLE. An event in the same cycle as its clear is kept: a status or sticky
+bit stays set, and a counter reads 1.
 
 Bus errors (SLVERR, ``resp`` = 2'b10; OKAY is 2'b00):
 
@@ -559,7 +560,8 @@ FIFO and stream
 
 ``apron_sync_fifo`` holds FIFO_DEPTH entries of TDATA_WIDTH + 1 bits (the record and
 its tlast) in ``apron_ram_1r1w``, the only storage array of the design (flops on
-sky130hd). Pointers and level reset; storage does not. A write while full is accepted
+sky130hd; the scoreboard's few slots are registers, since every slot is searched in
+parallel). Pointers and level reset; storage does not. A write while full is accepted
 only with a read in the same cycle. When the FIFO is empty and the output register loads
 in the same cycle, the record written passes straight to the output register and the
 level stays zero. FIFO_LEVEL in STATUS is this level (the output register not counted).
@@ -607,7 +609,8 @@ x0 and for unknown instructions; rs used bits are 0 for unknown instructions),
 
 ``apron_scoreboard`` (XLEN, SB_SIZE, BYPASS, EPOCH_W). Inputs: ``check_active``, the
 capture-stage decode pins and the issue decoder's outputs, ``cap_exec_fire/_kill/_redirect``,
-``mon_epoch`` and ``mon_epoch_valid`` (the monitor epoch at the start of the cycle).
+``mon_epoch`` and ``mon_epoch_valid`` (the monitor epoch in force in this cycle, see
+``apron_epoch_check``).
 Outputs, all for the current capture cycle:
 
 ======================  ===========================================================
@@ -631,10 +634,13 @@ signal                  meaning
 ``inflight_count``      *reg*: in-flight count, saturating at 255
 ======================  ===========================================================
 
-``apron_epoch_check`` (EPOCH_W): holds ``mon_epoch`` and ``mon_epoch_valid`` (*reg*;
-cleared in inactive cycles, set by the first active issue, advanced by ``rp_redirect``;
-when the first issue also redirects, the epoch becomes its decode epoch + 1). Flags
-``stale_reg_flag`` and ``stale_mem_flag``.
+``apron_epoch_check`` (EPOCH_W): holds the monitor epoch register and its valid bit
+(cleared in inactive cycles, set by the first active issue, advanced by ``rp_redirect``;
+when the first issue also redirects, the epoch becomes its decode epoch + 1).
+``mon_epoch_valid`` is the valid register; ``mon_epoch`` is the epoch in force in this
+cycle: the register when valid, else the issuing instruction's decode epoch (so the
+first issue compares equal, and a redirect window opened by it expects decode epoch + 1).
+Flags ``stale_reg_flag`` and ``stale_mem_flag``.
 
 ``apron_redirect_check`` (XLEN, EPOCH_W, REDIRECT_LAT): the window and the expected PC.
 ``head_offset`` comes from the second decoder on ``comp_instr``. Outputs

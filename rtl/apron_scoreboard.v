@@ -1,0 +1,303 @@
+// apron-trace shadow scoreboard: SB_SIZE in-order slots with insert, oldest-first remove and
+// the RAW search, wrong-path bits, overrun, underrun and the untracked mode
+// (block specification, section "The shadow scoreboard"). Slot 0 always holds the oldest entry.
+`include "apron_defs.vh"
+
+module apron_scoreboard #(
+    parameter integer XLEN    = 32,
+    parameter integer SB_SIZE = 2,
+    parameter integer BYPASS  = 0,
+    parameter integer EPOCH_W = 1
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         check_active,
+    input  wire                         cap_decode_fire,
+    input  wire [             XLEN-1:0] cap_decode_pc,
+    input  wire [                 31:0] cap_decode_instr,
+    input  wire [          EPOCH_W-1:0] cap_decode_epoch,
+    input  wire                         dec_known,
+    input  wire [    `APRON_KIND_W-1:0] dec_kind,
+    input  wire [                  4:0] dec_rs1,
+    input  wire                         dec_rs1_used,
+    input  wire [                  4:0] dec_rs2,
+    input  wire                         dec_rs2_used,
+    input  wire [                  4:0] dec_rd,
+    input  wire                         dec_rd_used,
+    input  wire                         cap_exec_fire,
+    input  wire                         cap_exec_kill,
+    input  wire                         cap_exec_redirect,
+    input  wire [          EPOCH_W-1:0] mon_epoch,
+    input  wire                         mon_epoch_valid,
+    output reg                          comp_valid,
+    output reg                          comp_tracked,
+    output reg  [             XLEN-1:0] comp_pc,
+    output reg  [                 31:0] comp_instr,
+    output reg  [    `APRON_KIND_W-1:0] comp_kind,
+    output reg  [                  4:0] comp_dst,
+    output reg                          comp_dst_valid,
+    output reg                          comp_wrong,
+    output reg                          old_valid,
+    output reg  [             XLEN-1:0] old_pc,
+    output reg  [                 31:0] old_instr,
+    output reg                          old_wrong,
+    output reg                          rp_redirect,
+    output reg                          raw_flag,
+    output reg                          overrun_flag,
+    output reg                          underrun_flag,
+    output wire                         untracked_mode,
+    output wire [`APRON_INFLIGHT_W-1:0] inflight_count
+);
+
+  localparam integer KIND_W = `APRON_KIND_W;
+  localparam integer CNT_W = `APRON_INFLIGHT_W;
+  localparam [CNT_W-1:0] CNT_ZERO = {CNT_W{1'b0}};
+  localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
+  localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
+  localparam [CNT_W-1:0] CNT_FULL = SB_SIZE[CNT_W-1:0];
+  localparam [SB_SIZE-1:0] SLOT_FIRST = 1;
+  // Bypass modes: which producer completing in the issue cycle still blocks.
+  localparam integer BYPASS_NONE = 0;
+  localparam integer BYPASS_EXEC = 1;
+
+  // Slot j occupies bits [j*W +: W] of each field vector; slots are valid from 0 upwards.
+  reg  [       SB_SIZE-1:0] slot_valid_reg;
+  reg  [       SB_SIZE-1:0] slot_valid_next;
+  reg  [  SB_SIZE*XLEN-1:0] slot_pc_reg;
+  reg  [  SB_SIZE*XLEN-1:0] slot_pc_next;
+  reg  [    SB_SIZE*32-1:0] slot_instr_reg;
+  reg  [    SB_SIZE*32-1:0] slot_instr_next;
+  reg  [SB_SIZE*KIND_W-1:0] slot_kind_reg;
+  reg  [SB_SIZE*KIND_W-1:0] slot_kind_next;
+  reg  [     SB_SIZE*5-1:0] slot_dst_reg;
+  reg  [     SB_SIZE*5-1:0] slot_dst_next;
+  reg  [       SB_SIZE-1:0] slot_dst_valid_reg;
+  reg  [       SB_SIZE-1:0] slot_dst_valid_next;
+  reg  [       SB_SIZE-1:0] slot_wrong_reg;
+  reg  [       SB_SIZE-1:0] slot_wrong_next;
+  reg  [         CNT_W-1:0] inflight_reg;
+  reg  [         CNT_W-1:0] inflight_next;
+  reg                       untracked_reg;
+  reg                       untracked_next;
+
+  // ---------------------------------------------------------------- the issuing instruction
+  wire                      issue;
+  wire                      fire;
+  wire                      head_stored;
+  wire                      nothing_in_flight;
+  wire                      overrun;
+  wire                      insert;
+  wire                      comp_is_insert;
+  wire                      remove_stored;
+  wire                      store_new;
+  wire                      new_dst_valid;
+  wire                      new_epoch_wrong;
+  wire                      src1_live;
+  wire                      src2_live;
+
+  assign issue             = check_active && cap_decode_fire;
+  assign fire              = check_active && cap_exec_fire;
+  assign head_stored       = slot_valid_reg[0];
+  assign nothing_in_flight = (inflight_reg == CNT_ZERO);
+  // An issue that would leave SB_SIZE + 1 in flight: the scoreboard cannot keep order.
+  assign overrun           = issue && !untracked_reg && (inflight_reg == CNT_FULL) && !fire;
+  assign insert            = issue && !untracked_reg && !overrun;
+  // Insert comes before remove, so a fire on an empty scoreboard takes the same-cycle insert.
+  assign comp_is_insert    = fire && insert && !head_stored;
+  assign remove_stored     = fire && head_stored;
+  assign store_new         = insert && !comp_is_insert;
+  assign new_dst_valid     = dec_known && dec_rd_used;
+  // The epoch compare needs a monitor epoch: the first issue of a session sets it.
+  assign new_epoch_wrong   = mon_epoch_valid && (cap_decode_epoch != mon_epoch);
+  // x0 is read but never produced, so it never matches.
+  assign src1_live         = dec_known && dec_rs1_used && (dec_rs1 != 5'd0);
+  assign src2_live         = dec_known && dec_rs2_used && (dec_rs2 != 5'd0);
+
+  // ---------------------------------------------------------------- completion and oldest
+  always @* begin
+    underrun_flag  = fire && nothing_in_flight && !issue;
+    comp_valid     = fire && !underrun_flag;
+    comp_tracked   = remove_stored || comp_is_insert;
+    comp_pc        = {XLEN{1'b0}};
+    comp_instr     = 32'd0;
+    comp_kind      = `APRON_KIND_UNKNOWN;
+    comp_dst       = 5'd0;
+    comp_dst_valid = 1'b0;
+    comp_wrong     = 1'b0;
+    if (remove_stored) begin
+      comp_pc        = slot_pc_reg[0+:XLEN];
+      comp_instr     = slot_instr_reg[0+:32];
+      comp_kind      = slot_kind_reg[0+:KIND_W];
+      comp_dst       = slot_dst_reg[0+:5];
+      comp_dst_valid = slot_dst_valid_reg[0];
+      comp_wrong     = slot_wrong_reg[0];
+    end else if (comp_is_insert) begin
+      comp_pc        = cap_decode_pc;
+      comp_instr     = cap_decode_instr;
+      comp_kind      = dec_kind;
+      comp_dst       = dec_rd;
+      comp_dst_valid = new_dst_valid;
+      comp_wrong     = new_epoch_wrong;
+    end
+    // A redirect is followed from a right-path entry or an untracked instruction, which is
+    // taken as right-path.
+    rp_redirect = comp_valid && cap_exec_redirect && !cap_exec_kill && !(comp_tracked && comp_wrong);
+  end
+
+  // Stored entries are older than any untracked one; a same-cycle insert is oldest only when
+  // nothing else is in flight.
+  always @* begin
+    old_valid = 1'b0;
+    old_pc    = {XLEN{1'b0}};
+    old_instr = 32'd0;
+    old_wrong = 1'b0;
+    if (check_active && head_stored) begin
+      old_valid = 1'b1;
+      old_pc    = slot_pc_reg[0+:XLEN];
+      old_instr = slot_instr_reg[0+:32];
+      old_wrong = slot_wrong_reg[0];
+    end else if (insert && nothing_in_flight) begin
+      old_valid = 1'b1;
+      old_pc    = cap_decode_pc;
+      old_instr = cap_decode_instr;
+      old_wrong = new_epoch_wrong;
+    end
+  end
+
+  // ---------------------------------------------------------------- RAW search
+  // The search sees the entries in flight at the start of the cycle, so never the issue itself.
+  reg     slot_blocks;
+  reg     producer_completes;
+  integer search_index;
+
+  always @* begin
+    raw_flag = 1'b0;
+    for (search_index = 0; search_index < SB_SIZE; search_index = search_index + 1) begin
+      producer_completes = fire && (search_index == 0);
+      if (!producer_completes || (BYPASS == BYPASS_NONE)) begin
+        slot_blocks = 1'b1;
+      end else if (BYPASS == BYPASS_EXEC) begin
+        // The load result arrives in the completion cycle itself, too late to bypass.
+        slot_blocks = (slot_kind_reg[search_index*KIND_W+:KIND_W] == `APRON_KIND_LOAD);
+      end else begin
+        slot_blocks = 1'b0;
+      end
+      if (slot_valid_reg[search_index] && slot_dst_valid_reg[search_index] && slot_blocks
+          && ((src1_live && (slot_dst_reg[search_index*5+:5] == dec_rs1))
+           || (src2_live && (slot_dst_reg[search_index*5+:5] == dec_rs2)))) begin
+        raw_flag = 1'b1;
+      end
+    end
+    // RAW is paused for the whole untracked mode.
+    raw_flag     = raw_flag && issue && !untracked_reg;
+    overrun_flag = overrun;
+  end
+
+  // ---------------------------------------------------------------- next state
+  reg     [       SB_SIZE-1:0] shift_valid;
+  reg     [  SB_SIZE*XLEN-1:0] shift_pc;
+  reg     [    SB_SIZE*32-1:0] shift_instr;
+  reg     [SB_SIZE*KIND_W-1:0] shift_kind;
+  reg     [     SB_SIZE*5-1:0] shift_dst;
+  reg     [       SB_SIZE-1:0] shift_dst_valid;
+  reg     [       SB_SIZE-1:0] shift_wrong;
+  reg     [       SB_SIZE-1:0] below_valid;
+  reg     [       SB_SIZE-1:0] insert_at;
+  integer                      slot_index;
+
+  always @* begin
+    // The storage shifts the completing entry out before placing the new one; for a stored
+    // head this equals the insert-then-remove order, and a completing same-cycle insert is
+    // never stored.
+    if (remove_stored) begin
+      shift_valid     = slot_valid_reg >> 1;
+      shift_pc        = slot_pc_reg >> XLEN;
+      shift_instr     = slot_instr_reg >> 32;
+      shift_kind      = slot_kind_reg >> KIND_W;
+      shift_dst       = slot_dst_reg >> 5;
+      shift_dst_valid = slot_dst_valid_reg >> 1;
+      shift_wrong     = slot_wrong_reg >> 1;
+    end else begin
+      shift_valid     = slot_valid_reg;
+      shift_pc        = slot_pc_reg;
+      shift_instr     = slot_instr_reg;
+      shift_kind      = slot_kind_reg;
+      shift_dst       = slot_dst_reg;
+      shift_dst_valid = slot_dst_valid_reg;
+      shift_wrong     = slot_wrong_reg;
+    end
+    // The new entry goes to the first free slot after the removal.
+    below_valid         = (shift_valid << 1) | SLOT_FIRST;
+    insert_at           = store_new ? (~shift_valid & below_valid) : {SB_SIZE{1'b0}};
+
+    slot_valid_next     = shift_valid | insert_at;
+    slot_pc_next        = shift_pc;
+    slot_instr_next     = shift_instr;
+    slot_kind_next      = shift_kind;
+    slot_dst_next       = shift_dst;
+    slot_dst_valid_next = shift_dst_valid;
+    // A right-path redirect turns every remaining entry wrong-path, and a younger same-cycle
+    // issue too: the positional rule stays exact when the epoch aliases.
+    slot_wrong_next     = rp_redirect ? (shift_wrong | shift_valid) : shift_wrong;
+    for (slot_index = 0; slot_index < SB_SIZE; slot_index = slot_index + 1) begin
+      if (insert_at[slot_index]) begin
+        slot_pc_next[slot_index*XLEN+:XLEN]       = cap_decode_pc;
+        slot_instr_next[slot_index*32+:32]        = cap_decode_instr;
+        slot_kind_next[slot_index*KIND_W+:KIND_W] = dec_kind;
+        slot_dst_next[slot_index*5+:5]            = dec_rd;
+        slot_dst_valid_next[slot_index]           = new_dst_valid;
+        slot_wrong_next[slot_index]               = new_epoch_wrong || rp_redirect;
+      end
+    end
+
+    // Stored and untracked instructions alike; an underrun removes nothing.
+    inflight_next = inflight_reg;
+    if (issue && !comp_valid) begin
+      if (inflight_reg != CNT_MAX) begin
+        inflight_next = inflight_reg + CNT_ONE;
+      end
+    end else if (!issue && comp_valid) begin
+      inflight_next = inflight_reg - CNT_ONE;
+    end
+    untracked_next = (untracked_reg || overrun) && (inflight_next != CNT_ZERO);
+
+    // The scoreboard is held empty in every inactive cycle.
+    if (!check_active) begin
+      slot_valid_next     = {SB_SIZE{1'b0}};
+      slot_dst_valid_next = {SB_SIZE{1'b0}};
+      slot_wrong_next     = {SB_SIZE{1'b0}};
+      inflight_next       = CNT_ZERO;
+      untracked_next      = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid_reg     <= {SB_SIZE{1'b0}};
+      slot_kind_reg      <= {(SB_SIZE * KIND_W) {1'b0}};
+      slot_dst_reg       <= {(SB_SIZE * 5) {1'b0}};
+      slot_dst_valid_reg <= {SB_SIZE{1'b0}};
+      slot_wrong_reg     <= {SB_SIZE{1'b0}};
+      inflight_reg       <= CNT_ZERO;
+      untracked_reg      <= 1'b0;
+    end else begin
+      slot_valid_reg     <= slot_valid_next;
+      slot_kind_reg      <= slot_kind_next;
+      slot_dst_reg       <= slot_dst_next;
+      slot_dst_valid_reg <= slot_dst_valid_next;
+      slot_wrong_reg     <= slot_wrong_next;
+      inflight_reg       <= inflight_next;
+      untracked_reg      <= untracked_next;
+    end
+  end
+
+  // Entry pc and instr are only read behind a valid bit, so they carry no reset.
+  always @(posedge clk) begin
+    slot_pc_reg    <= slot_pc_next;
+    slot_instr_reg <= slot_instr_next;
+  end
+
+  assign untracked_mode = untracked_reg;
+  assign inflight_count = inflight_reg;
+
+endmodule
