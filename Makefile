@@ -26,6 +26,7 @@ all: lint elab test
 include tests/cases/cases.mk
 include tests/model/selftest/selftest.mk
 -include tests/tb/tb.mk
+include formal/formal.mk
 
 # The core model's own self-test (every program, both pipelines, every fault kind).
 TEST_RESULTS += $(RESULTS)/model/selftest.result
@@ -40,6 +41,9 @@ $(RESULTS)/model/selftest.result: $(MODEL_SELFTEST_BIN) $(CASES_ELF32) $(CASES_E
 UNIT_F       := $(sort $(wildcard tests/unit/*/*.f))
 UNIT_RESULTS := $(patsubst tests/unit/%.f,$(RESULTS)/unit/%.result,$(UNIT_F))
 TEST_RESULTS += $(UNIT_RESULTS)
+
+.PHONY: test-unit
+test-unit: $(UNIT_RESULTS)
 
 $(RESULTS)/unit/%.result: tests/unit/%.f $(RTL_FILES) $(SVA_FILES) $(wildcard tests/unit/*/*)
 	@mkdir -p $(dir $@) $(dir $(LOGS)/unit/$*) $(BUILD)/unit/$*
@@ -78,15 +82,15 @@ lint:
 	echo "lint: verilator on the RTL with the bound checkers"; \
 	$(VERILATOR) --lint-only --timing -Irtl -Isva $(RTL_FILES) $(SVA_FILES) --top-module apron_trace; \
 	echo "lint: slang on the RTL and the bound checkers"; \
-	$(SLANG) -q -Irtl --top apron_trace $(RTL_FILES) $(SVA_FILES); \
+	$(SLANG) -q --timescale 1ns/1ps -Irtl --top apron_trace $(RTL_FILES) $(SVA_FILES); \
 	echo "lint: slang on every testbench"; \
 	for cmdfile in $(UNIT_F); do \
 	  srcs=$$(grep -E '^[^-+#].*\.s?v$$' $$cmdfile | tr '\n' ' '); \
 	  top=$$(grep -oE -- '--top-module +[A-Za-z0-9_]+' $$cmdfile | awk '{print $$2}'); \
-	  $(SLANG) -q -Irtl -Isva --top $$top $$srcs || { echo "slang failed on $$cmdfile"; exit 1; }; \
+	  $(SLANG) -q --timescale 1ns/1ps -Irtl -Isva --top $$top $$srcs || { echo "slang failed on $$cmdfile"; exit 1; }; \
 	done; \
 	if [ -f tests/tb/tb_top.sv ]; then \
-	  $(SLANG) -q -Irtl -Isva --top tb_top $(RTL_FILES) $(SVA_FILES) $(wildcard tests/tb/*.sv) \
+	  $(SLANG) -q --timescale 1ns/1ps -Irtl -Isva --top tb_top $(RTL_FILES) $(SVA_FILES) $(wildcard tests/tb/*.sv) \
 	    || { echo "slang failed on tests/tb"; exit 1; }; \
 	fi; \
 	echo "lint: verible format check"; \
