@@ -212,8 +212,8 @@ The state register resets to OFF; CTRL.ENABLE resets to 1, so a board checks fro
 first program with no software. Transitions happen at the end of a cycle.
 
 * **Active cycle.** A capture cycle is checked and traced when the state is ARMED, or when
-  the state is WAIT_EMPTY, ``cap_pipe_empty`` is high and the trace path can take the start
-  record (``trace_start_ok``). That second case is the *arming cycle*: it is itself active,
+  the state is WAIT_EMPTY, CTRL.ENABLE is 1, ``cap_pipe_empty`` is high and the trace path
+  can take the start record (``trace_start_ok``). That second case is the *arming cycle*: it is itself active,
   and the state is ARMED from the next cycle. Violations are raised only in active cycles.
 * **Start.** In the arming cycle the packer writes the start record; the scoreboard is
   empty (it is held empty in every inactive cycle), the monitor epoch and the expected PC
@@ -286,7 +286,8 @@ The shadow scoreboard
 
 Entries hold pc, instr, destination (index and valid), kind and the wrong-path bit, in
 issue order. ``SB_SIZE`` slots are stored; an in-flight count (8 bits, saturating at
-255) counts stored and untracked instructions alike.
+255; an issue and a completion in one cycle leave it unchanged) counts stored and
+untracked instructions alike.
 
 * **Insert** on every issue in an active cycle, known or not, with or without a
   destination, unless the untracked mode is on or the issue overruns.
@@ -553,7 +554,9 @@ and the next record's DELTA counts from 65800.
 
 Stream packets. Records of a session are numbered from 0 (the start record). With
 MODE.PACKET_LOG2 = *n* > 0, record *k* carries tlast when (*k* + 1) is a multiple of
-2^*n*. The END record always carries tlast. A monitor reset ends a stream without tlast.
+2^*n*. The END record always carries tlast. A marker or end record written after its session
+ended uses MODE.PACKET_LOG2 as it is when written. A monitor reset ends a stream without
+tlast.
 
 FIFO and stream
 ---------------

@@ -45,8 +45,9 @@ module apron_arm_ctrl (
 
   assign in_wait_empty = (state_reg == `APRON_ST_WAIT_EMPTY);
   assign in_armed = (state_reg == `APRON_ST_ARMED);
-  // The arming cycle is itself active: the packer writes the start record in it.
-  assign arming_cycle = in_wait_empty && cap_pipe_empty && trace_start_ok;
+  // The arming cycle is itself active: the packer writes the start record in it. Once a
+  // disable is in force no session may start, even for the cycle before the state is OFF.
+  assign arming_cycle = in_wait_empty && ctrl_enable && cap_pipe_empty && trace_start_ok;
   assign active_cycle = in_armed || arming_cycle;
 
   // The first trigger of a session starts the count; a later one (after a capture clear)

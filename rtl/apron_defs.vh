@@ -73,6 +73,9 @@
 `define APRON_REC_INSTR_LSB    32
 `define APRON_REC_PC_LSB       64
 
+// Register x0: never a destination, never a dependence
+`define APRON_REG_X0           5'd0
+
 // Inflight counter width (saturating)
 `define APRON_INFLIGHT_W       8
 

@@ -68,7 +68,7 @@ module apron_epoch_check #(
   assign mon_epoch_valid = epoch_valid_reg;
 
   // A writeback to x0 is no register write; an untracked completion is not checked.
-  assign stale_reg_flag  = check_active && cap_wb_en && (cap_wb_rd != 5'd0) && cap_exec_fire
+  assign stale_reg_flag  = check_active && cap_wb_en && (cap_wb_rd != `APRON_REG_X0) && cap_exec_fire
                         && comp_tracked && comp_wrong;
   // A same-cycle insert is the oldest only when nothing else is in flight (old_valid says so).
   assign stale_mem_flag  = check_active && cap_dmem_valid && cap_dmem_write && old_valid

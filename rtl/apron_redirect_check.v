@@ -152,16 +152,16 @@ module apron_redirect_check #(
   assign static_target = comp_pc + {{(XLEN - 21) {head_offset[20]}}, head_offset};
   assign is_branch = (comp_kind == `APRON_KIND_BRANCH);
   assign is_jal = (comp_kind == `APRON_KIND_JAL);
-  // (a) a right-path retire away from the expected PC; the first retire only sets it
+  // A right-path retire away from the expected PC; the first retire only sets it
   assign seq_mismatch = right_retire && expected_pc_valid_reg && (comp_pc != expected_pc_reg);
-  // (d) a BRANCH or JAL redirect to a target its own offset contradicts
+  // A BRANCH or JAL redirect to a target its own offset contradicts
   assign target_mismatch = right_retire && cap_exec_redirect && (is_branch || is_jal)
                         && (cap_exec_target != static_target);
-  // (e) a JAL always leaves the sequential path unless its offset is 4
+  // A JAL always leaves the sequential path unless its offset is 4
   assign jal_not_taken   = right_retire && !cap_exec_redirect && is_jal
                         && (head_offset != JAL_SEQ_OFFSET);
 
-  // (b) a skipped right-path retire and (c) a retired wrong-path instruction
+  // A skipped right-path retire, and a retired wrong-path instruction
   assign pcseq_flag = seq_mismatch || right_killed || wrong_retire || target_mismatch
                    || jal_not_taken;
 

@@ -37,7 +37,7 @@ module apron_retire #(
   wire dst_match;
   wire write_accepted;
 
-  assign reg_write = cap_wb_en && (cap_wb_rd != 5'd0);
+  assign reg_write = cap_wb_en && (cap_wb_rd != `APRON_REG_X0);
   assign untracked = comp_valid && !comp_tracked;
   assign dst_match = comp_valid && comp_tracked && comp_dst_valid && (comp_dst == cap_wb_rd);
 

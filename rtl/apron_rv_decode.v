@@ -180,7 +180,7 @@ module apron_rv_decode #(
       dec_rs1_used = uses_rs1;
       dec_rs2_used = uses_rs2;
       // x0 as a destination is no destination; x0 as a source is used but never matches.
-      dec_rd_used  = uses_rd && (dec_rd != 5'd0);
+      dec_rd_used  = uses_rd && (dec_rd != `APRON_REG_X0);
       if (has_offset_b) begin
         dec_offset = imm_b;
       end else if (has_offset_j) begin

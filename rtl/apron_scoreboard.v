@@ -110,8 +110,8 @@ module apron_scoreboard #(
   // The epoch compare needs a monitor epoch: the first issue of a session sets it.
   assign new_epoch_wrong   = mon_epoch_valid && (cap_decode_epoch != mon_epoch);
   // x0 is read but never produced, so it never matches.
-  assign src1_live         = dec_known && dec_rs1_used && (dec_rs1 != 5'd0);
-  assign src2_live         = dec_known && dec_rs2_used && (dec_rs2 != 5'd0);
+  assign src1_live         = dec_known && dec_rs1_used && (dec_rs1 != `APRON_REG_X0);
+  assign src2_live         = dec_known && dec_rs2_used && (dec_rs2 != `APRON_REG_X0);
 
   // ---------------------------------------------------------------- completion and oldest
   always @* begin
@@ -121,7 +121,7 @@ module apron_scoreboard #(
     comp_pc        = {XLEN{1'b0}};
     comp_instr     = 32'd0;
     comp_kind      = `APRON_KIND_UNKNOWN;
-    comp_dst       = 5'd0;
+    comp_dst       = `APRON_REG_X0;
     comp_dst_valid = 1'b0;
     comp_wrong     = 1'b0;
     if (remove_stored) begin

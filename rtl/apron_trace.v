@@ -16,49 +16,49 @@ module apron_trace #(
     input  wire                   rst_n,
     // Core tap
     input  wire                   tap_fetch_valid,
-    input  wire [XLEN-1:0]        tap_fetch_pc,
-    input  wire [EPOCH_W-1:0]     tap_fetch_epoch,
+    input  wire [       XLEN-1:0] tap_fetch_pc,
+    input  wire [    EPOCH_W-1:0] tap_fetch_epoch,
     input  wire                   tap_decode_fire,
-    input  wire [XLEN-1:0]        tap_decode_pc,
-    input  wire [31:0]            tap_decode_instr,
-    input  wire [EPOCH_W-1:0]     tap_decode_epoch,
+    input  wire [       XLEN-1:0] tap_decode_pc,
+    input  wire [           31:0] tap_decode_instr,
+    input  wire [    EPOCH_W-1:0] tap_decode_epoch,
     input  wire                   tap_exec_fire,
     input  wire                   tap_exec_kill,
     input  wire                   tap_exec_redirect,
-    input  wire [XLEN-1:0]        tap_exec_target,
+    input  wire [       XLEN-1:0] tap_exec_target,
     input  wire                   tap_wb_en,
-    input  wire [4:0]             tap_wb_rd,
-    input  wire [XLEN-1:0]        tap_wb_data,
+    input  wire [            4:0] tap_wb_rd,
+    input  wire [       XLEN-1:0] tap_wb_data,
     input  wire                   tap_dmem_valid,
     input  wire                   tap_dmem_write,
     input  wire                   tap_pipe_empty,
     // AXI4-Lite slave
     input  wire                   s_axil_awvalid,
     output wire                   s_axil_awready,
-    input  wire [11:0]            s_axil_awaddr,
-    input  wire [2:0]             s_axil_awprot,
+    input  wire [           11:0] s_axil_awaddr,
+    input  wire [            2:0] s_axil_awprot,
     input  wire                   s_axil_wvalid,
     output wire                   s_axil_wready,
-    input  wire [31:0]            s_axil_wdata,
-    input  wire [3:0]             s_axil_wstrb,
+    input  wire [           31:0] s_axil_wdata,
+    input  wire [            3:0] s_axil_wstrb,
     output wire                   s_axil_bvalid,
     input  wire                   s_axil_bready,
-    output wire [1:0]             s_axil_bresp,
+    output wire [            1:0] s_axil_bresp,
     input  wire                   s_axil_arvalid,
     output wire                   s_axil_arready,
-    input  wire [11:0]            s_axil_araddr,
-    input  wire [2:0]             s_axil_arprot,
+    input  wire [           11:0] s_axil_araddr,
+    input  wire [            2:0] s_axil_arprot,
     output wire                   s_axil_rvalid,
     input  wire                   s_axil_rready,
-    output wire [31:0]            s_axil_rdata,
-    output wire [1:0]             s_axil_rresp,
+    output wire [           31:0] s_axil_rdata,
+    output wire [            1:0] s_axil_rresp,
     // AXI4-Stream master
     output wire                   m_axis_tvalid,
     input  wire                   m_axis_tready,
     output wire [TDATA_WIDTH-1:0] m_axis_tdata,
     output wire                   m_axis_tlast,
     // Violation outputs
-    output wire [7:0]             violation_pulse,
+    output wire [            7:0] violation_pulse,
     output wire                   irq,
     output wire                   trigger
 );
@@ -93,23 +93,23 @@ module apron_trace #(
   };
 
   // ---------------------------------------------------------------- capture stage
-  wire                 cap_fetch_valid;
-  wire [XLEN-1:0]      cap_fetch_pc;
-  wire [EPOCH_W-1:0]   cap_fetch_epoch;
-  wire                 cap_decode_fire;
-  wire [XLEN-1:0]      cap_decode_pc;
-  wire [31:0]          cap_decode_instr;
-  wire [EPOCH_W-1:0]   cap_decode_epoch;
-  wire                 cap_exec_fire;
-  wire                 cap_exec_kill;
-  wire                 cap_exec_redirect;
-  wire [XLEN-1:0]      cap_exec_target;
-  wire                 cap_wb_en;
-  wire [4:0]           cap_wb_rd;
-  wire [XLEN-1:0]      cap_wb_data;
-  wire                 cap_dmem_valid;
-  wire                 cap_dmem_write;
-  wire                 cap_pipe_empty;
+  wire               cap_fetch_valid;
+  wire [   XLEN-1:0] cap_fetch_pc;
+  wire [EPOCH_W-1:0] cap_fetch_epoch;
+  wire               cap_decode_fire;
+  wire [   XLEN-1:0] cap_decode_pc;
+  wire [       31:0] cap_decode_instr;
+  wire [EPOCH_W-1:0] cap_decode_epoch;
+  wire               cap_exec_fire;
+  wire               cap_exec_kill;
+  wire               cap_exec_redirect;
+  wire [   XLEN-1:0] cap_exec_target;
+  wire               cap_wb_en;
+  wire [        4:0] cap_wb_rd;
+  wire [   XLEN-1:0] cap_wb_data;
+  wire               cap_dmem_valid;
+  wire               cap_dmem_write;
+  wire               cap_pipe_empty;
 
   apron_tap_capture #(
       .XLEN   (XLEN),
@@ -154,29 +154,29 @@ module apron_trace #(
   );
 
   // ---------------------------------------------------------------- registers
-  wire                        ctrl_enable;
-  wire                        ctrl_clear_capture;
-  wire                        ctrl_clear_counters;
-  wire [6:0]                  mode_class_en;
-  wire                        mode_trace_killed;
-  wire                        mode_viol_records;
-  wire                        mode_freeze_en;
-  wire [3:0]                  mode_packet_log2;
-  wire [15:0]                 mode_post_count;
-  wire [`APRON_IRQ_W-1:0]     irq_enable;
-  wire [`APRON_IRQ_W-1:0]     irq_clear;
-  wire [6:0]                  sticky_clear;
-  wire                        sticky_underrun_clear;
+  wire                    ctrl_enable;
+  wire                    ctrl_clear_capture;
+  wire                    ctrl_clear_counters;
+  wire [             6:0] mode_class_en;
+  wire                    mode_trace_killed;
+  wire                    mode_viol_records;
+  wire                    mode_freeze_en;
+  wire [             3:0] mode_packet_log2;
+  wire [            15:0] mode_post_count;
+  wire [`APRON_IRQ_W-1:0] irq_enable;
+  wire [`APRON_IRQ_W-1:0] irq_clear;
+  wire [             6:0] sticky_clear;
+  wire                    sticky_underrun_clear;
 
   // ---------------------------------------------------------------- arming
-  wire [1:0]                  arm_state;
-  wire                        check_active;
-  wire                        arm_start;
-  wire                        session_end;
-  wire                        end_is_freeze;
-  wire                        frozen_event;
-  wire                        trace_start_ok;
-  wire                        trigger_now;
+  wire [             1:0] arm_state;
+  wire                    check_active;
+  wire                    arm_start;
+  wire                    session_end;
+  wire                    end_is_freeze;
+  wire                    frozen_event;
+  wire                    trace_start_ok;
+  wire                    trigger_now;
 
   apron_arm_ctrl u_arm_ctrl (
       .clk            (clk),
@@ -198,16 +198,16 @@ module apron_trace #(
   // ---------------------------------------------------------------- decode
   wire                     dec_known;
   wire [`APRON_KIND_W-1:0] dec_kind;
-  wire [4:0]               dec_rs1;
+  wire [              4:0] dec_rs1;
   wire                     dec_rs1_used;
-  wire [4:0]               dec_rs2;
+  wire [              4:0] dec_rs2;
   wire                     dec_rs2_used;
-  wire [4:0]               dec_rd;
+  wire [              4:0] dec_rd;
   wire                     dec_rd_used;
   // The issue path needs sources, destination and kind; static offsets are taken from
   // the completing entry by the second decoder.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [20:0]              dec_offset;
+  wire [             20:0] dec_offset;
   /* verilator lint_on UNUSEDSIGNAL */
 
   apron_rv_decode #(
@@ -227,26 +227,26 @@ module apron_trace #(
   );
 
   // ---------------------------------------------------------------- scoreboard
-  wire                          comp_valid;
-  wire                          comp_tracked;
-  wire [XLEN-1:0]               comp_pc;
-  wire [31:0]                   comp_instr;
-  wire [`APRON_KIND_W-1:0]      comp_kind;
-  wire [4:0]                    comp_dst;
-  wire                          comp_dst_valid;
-  wire                          comp_wrong;
-  wire                          old_valid;
-  wire [XLEN-1:0]               old_pc;
-  wire [31:0]                   old_instr;
-  wire                          old_wrong;
-  wire                          rp_redirect;
-  wire                          raw_flag;
-  wire                          overrun_flag;
-  wire                          underrun_flag;
-  wire                          untracked_mode;
-  wire [`APRON_INFLIGHT_W-1:0]  inflight_count;
-  wire [EPOCH_W-1:0]            mon_epoch;
-  wire                          mon_epoch_valid;
+  wire                         comp_valid;
+  wire                         comp_tracked;
+  wire [             XLEN-1:0] comp_pc;
+  wire [                 31:0] comp_instr;
+  wire [    `APRON_KIND_W-1:0] comp_kind;
+  wire [                  4:0] comp_dst;
+  wire                         comp_dst_valid;
+  wire                         comp_wrong;
+  wire                         old_valid;
+  wire [             XLEN-1:0] old_pc;
+  wire [                 31:0] old_instr;
+  wire                         old_wrong;
+  wire                         rp_redirect;
+  wire                         raw_flag;
+  wire                         overrun_flag;
+  wire                         underrun_flag;
+  wire                         untracked_mode;
+  wire [`APRON_INFLIGHT_W-1:0] inflight_count;
+  wire [          EPOCH_W-1:0] mon_epoch;
+  wire                         mon_epoch_valid;
 
   apron_scoreboard #(
       .XLEN   (XLEN),
@@ -328,19 +328,19 @@ module apron_trace #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire                     head_known;
   wire [`APRON_KIND_W-1:0] head_kind;
-  wire [4:0]               head_rs1;
+  wire [              4:0] head_rs1;
   wire                     head_rs1_used;
-  wire [4:0]               head_rs2;
+  wire [              4:0] head_rs2;
   wire                     head_rs2_used;
-  wire [4:0]               head_rd;
+  wire [              4:0] head_rd;
   wire                     head_rd_used;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [20:0]              head_offset;
+  wire [             20:0] head_offset;
   wire                     redirect_miss_flag;
-  wire [XLEN-1:0]          miss_pc;
-  wire [31:0]              miss_instr;
+  wire [         XLEN-1:0] miss_pc;
+  wire [             31:0] miss_instr;
   wire                     pcseq_flag;
-  wire [XLEN-1:0]          expected_pc;
+  wire [         XLEN-1:0] expected_pc;
   // The expected PC reads zero until set, which is what offenders and untracked records
   // need; the valid bit is left for observation by the bound checkers.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -401,7 +401,7 @@ module apron_trace #(
   wire            ev_valid;
   wire            ev_killed;
   wire [XLEN-1:0] ev_pc;
-  wire [31:0]     ev_instr;
+  wire [    31:0] ev_instr;
   wire            ev_wb;
   wire [XLEN-1:0] ev_wb_data;
   wire            ev_redirect;
@@ -455,19 +455,19 @@ module apron_trace #(
   );
 
   // ---------------------------------------------------------------- violation capture
-  wire [6:0]              cycle_class;
+  wire [             6:0] cycle_class;
   wire                    cycle_underrun;
-  wire [XLEN-1:0]         cycle_pc;
-  wire [31:0]             cycle_instr;
+  wire [        XLEN-1:0] cycle_pc;
+  wire [            31:0] cycle_instr;
   wire                    cap_valid;
-  wire [63:0]             cap_cycle;
-  wire [XLEN-1:0]         cap_pc;
-  wire [31:0]             cap_instr;
-  wire [6:0]              cap_class;
+  wire [            63:0] cap_cycle;
+  wire [        XLEN-1:0] cap_pc;
+  wire [            31:0] cap_instr;
+  wire [             6:0] cap_class;
   wire                    cap_underrun;
-  wire [6:0]              sticky_classes;
+  wire [             6:0] sticky_classes;
   wire                    sticky_underrun;
-  wire [7*32-1:0]         class_counts;
+  wire [        7*32-1:0] class_counts;
   wire [`APRON_IRQ_W-1:0] irq_status;
   wire                    drop_event;
 
@@ -575,10 +575,10 @@ module apron_trace #(
   );
 
   // ---------------------------------------------------------------- FIFO and stream
-  wire                   fifo_rd_valid;
-  wire                   fifo_rd_ready;
-  wire [TDATA_WIDTH:0]   fifo_rd_data;
-  wire [5:0]             fifo_level;
+  wire                 fifo_rd_valid;
+  wire                 fifo_rd_ready;
+  wire [TDATA_WIDTH:0] fifo_rd_data;
+  wire [          5:0] fifo_level;
 
   apron_sync_fifo #(
       .WIDTH(TDATA_WIDTH + 1),
@@ -613,12 +613,12 @@ module apron_trace #(
   // ---------------------------------------------------------------- AXI4-Lite
   wire                     reg_wr_en;
   wire [`APRON_ADDR_W-1:0] reg_wr_addr;
-  wire [31:0]              reg_wr_data;
-  wire [3:0]               reg_wr_strb;
+  wire [             31:0] reg_wr_data;
+  wire [              3:0] reg_wr_strb;
   wire                     reg_wr_err;
   wire                     reg_rd_en;
   wire [`APRON_ADDR_W-1:0] reg_rd_addr;
-  wire [31:0]              reg_rd_data;
+  wire [             31:0] reg_rd_data;
   wire                     reg_rd_err;
 
   apron_axil_slave u_axil_slave (

@@ -33,8 +33,8 @@ The test command:
 
     make lint elab test
 
-- `make lint`: Verilator `-Wall` on the RTL (waivers with reasons in
-  `rtl/lint_waivers.vlt`), Verilator and slang on the RTL with the bound checkers, slang
+- `make lint`: Verilator `-Wall` on the RTL (each waiver is an inline
+  `lint_off` with its reason beside it), Verilator and slang on the RTL with the bound checkers, slang
   on every testbench, and Verible's format check (`make format` fixes it).
 - `make elab`: Yosys reads the whole design at the default configuration and at the
   corners (XLEN 32, SB_SIZE 1, FIFO_DEPTH 4) and (XLEN 64, SB_SIZE 8, FIFO_DEPTH 32,
