@@ -410,8 +410,9 @@ Violation capture, interrupt and trigger
 * **Sticky bits** (STICKY, write one to clear) and **per-class counters** (32 bits,
   saturating; cleared by CTRL.CLEAR_COUNTERS) take every enabled violation.
 * **Interrupt.** IRQ_STATUS bits VIOLATION (trigger), OVERFLOW (a record dropped) and FROZEN
-  (freeze) are set by their events and cleared by writing one. ``irq`` is a register:
-  any status bit that is also set in IRQ_ENABLE.
+  (freeze) are set by their events and cleared by writing one. ``irq`` is a register
+  loaded with the OR of IRQ_STATUS and IRQ_ENABLE, so it rises one cycle after the status
+  bit it reflects.
 
 Register map
 ============

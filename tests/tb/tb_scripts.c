@@ -1,0 +1,654 @@
+/* Directed tap scripts: pin sequences written by hand for the specification's corner cases
+   (load-use after a misprediction, a scoreboard of stores and branches, x0, delta saturation
+   with overflow, stream capacity, extension records), with hand-derived expectations. */
+#include "tb_scripts.h"
+
+#include <stdlib.h>
+#include <string.h>
+
+#define PC0          0x80000000ull
+#define MAX_EXPECT   64
+#define MAX_CHECK    16
+#define MAX_FIGURE   16
+#define DELTA_MAX    65535
+#define HOLD_CYCLES  40          /* long enough for an AXI4-Lite STATUS read with random delays */
+
+enum { CL_RAW = 1 << 0, CL_OVERRUN = 1 << 6 };
+
+typedef struct {
+    tap_pins_t pins;
+    int        tready;
+} script_cycle_t;
+
+static struct {
+    script_config_t cfg;
+    script_cycle_t *cyc;
+    int             len, cap;
+    struct { int pin, classes; } expect[MAX_EXPECT];
+    int             nexpect;
+    struct { int pin; uint32_t mask, value; } check[MAX_CHECK];
+    int             ncheck;
+    struct { const char *name; long long value; } figure[MAX_FIGURE];
+    int             nfigure;
+} s;
+
+/* ---- instruction encodings ------------------------------------------------------------ */
+
+static uint32_t enc_i(unsigned opcode, int rd, unsigned funct3, int rs1, int imm)
+{
+    return opcode | (uint32_t)rd << 7 | funct3 << 12 | (uint32_t)rs1 << 15 | ((uint32_t)imm & 0xfff) << 20;
+}
+static uint32_t ADDI(int rd, int rs1, int imm) { return enc_i(0x13, rd, 0, rs1, imm); }
+static uint32_t LW(int rd, int rs1, int imm)   { return enc_i(0x03, rd, 2, rs1, imm); }
+static uint32_t ADD(int rd, int rs1, int rs2)
+{
+    return 0x33u | (uint32_t)rd << 7 | (uint32_t)rs1 << 15 | (uint32_t)rs2 << 20;
+}
+static uint32_t SW(int rs2, int rs1, int imm)
+{
+    uint32_t u = (uint32_t)imm & 0xfff;
+    return 0x23u | (u & 31) << 7 | 2u << 12 | (uint32_t)rs1 << 15 | (uint32_t)rs2 << 20 | (u >> 5) << 25;
+}
+static uint32_t BEQ(int rs1, int rs2, int offset)
+{
+    uint32_t u = (uint32_t)offset & 0x1fff;
+    return 0x63u | ((u >> 11) & 1) << 7 | ((u >> 1) & 0xf) << 8 | (uint32_t)rs1 << 15 |
+           (uint32_t)rs2 << 20 | ((u >> 5) & 0x3f) << 25 | ((u >> 12) & 1) << 31;
+}
+
+/* ---- builder ---------------------------------------------------------------------------- */
+
+static tap_pins_t *at(int i)
+{
+    if (i >= s.cap) {
+        int cap = s.cap ? s.cap : 256;
+        while (cap <= i)
+            cap *= 2;
+        s.cyc = realloc(s.cyc, (size_t)cap * sizeof *s.cyc);
+        memset(s.cyc + s.cap, 0, (size_t)(cap - s.cap) * sizeof *s.cyc);
+        for (int k = s.cap; k < cap; k++)
+            s.cyc[k].tready = 1;
+        s.cap = cap;
+    }
+    if (i >= s.len)
+        s.len = i + 1;
+    return &s.cyc[i].pins;
+}
+
+static void issue(int i, uint64_t pc, uint32_t instr, int epoch)
+{
+    tap_pins_t *p = at(i);
+    p->decode_fire = 1;
+    p->decode_pc = pc;
+    p->decode_instr = instr;
+    p->decode_epoch = (uint8_t)epoch;
+}
+
+static void fire(int i, int kill, int redirect, uint64_t target)
+{
+    tap_pins_t *p = at(i);
+    p->exec_fire = 1;
+    p->exec_kill = (uint8_t)kill;
+    p->exec_redirect = (uint8_t)redirect;
+    p->exec_target = target;
+}
+
+static void writeback(int i, int rd, uint64_t data)
+{
+    tap_pins_t *p = at(i);
+    p->wb_en = 1;
+    p->wb_rd = (uint8_t)rd;
+    p->wb_data = data;
+}
+
+static void dmem(int i, int write)
+{
+    tap_pins_t *p = at(i);
+    p->dmem_valid = 1;
+    p->dmem_write = (uint8_t)write;
+}
+
+static void fetch(int i, uint64_t pc, int epoch)
+{
+    tap_pins_t *p = at(i);
+    p->fetch_valid = 1;
+    p->fetch_pc = pc;
+    p->fetch_epoch = (uint8_t)epoch;
+}
+
+static void expect(int pin, int classes)
+{
+    if (s.nexpect < MAX_EXPECT) {
+        s.expect[s.nexpect].pin = pin;
+        s.expect[s.nexpect].classes = classes;
+        s.nexpect++;
+    }
+}
+
+static void checkpoint(int pin, uint32_t mask, uint32_t value)
+{
+    if (s.ncheck < MAX_CHECK) {
+        s.check[s.ncheck].pin = pin;
+        s.check[s.ncheck].mask = mask;
+        s.check[s.ncheck].value = value;
+        s.ncheck++;
+    }
+}
+
+static void figure(const char *name, long long value)
+{
+    if (s.nfigure < MAX_FIGURE) {
+        s.figure[s.nfigure].name = name;
+        s.figure[s.nfigure].value = value;
+        s.nfigure++;
+    }
+}
+
+static void tready_low(int first, int last)
+{
+    for (int i = first; i <= last; i++) {
+        at(i);
+        s.cyc[i].tready = 0;
+    }
+}
+
+/* One instruction issued and completed in the same cycle, as on a two-stage core. */
+static void retire_now(int i, uint64_t pc, int value)
+{
+    issue(i, pc, ADDI(1, 1, 1), 0);
+    fire(i, 0, 0, 0);
+    writeback(i, 1, (uint64_t)value);
+}
+
+/* pipe_empty follows the tap contract: nothing in flight and no redirect pending at the start
+   of the cycle; a redirect is pending until the first fetch of the new epoch. */
+static void derive_pipe_empty(void)
+{
+    int inflight = 0, pending = 0;
+    unsigned pending_epoch = 0, mask = (1u << s.cfg.epoch_w) - 1;
+    unsigned epoch = 0;
+    int epoch_known = 0;
+    for (int i = 0; i < s.len; i++) {
+        tap_pins_t *p = &s.cyc[i].pins;
+        p->pipe_empty = (uint8_t)(inflight == 0 && !pending);
+        if (p->decode_fire && !epoch_known) {
+            epoch = p->decode_epoch;
+            epoch_known = 1;
+        }
+        if (pending && p->fetch_valid && p->fetch_epoch == pending_epoch)
+            pending = 0;
+        inflight += p->decode_fire;
+        inflight -= p->exec_fire;
+        if (inflight < 0)
+            inflight = 0;
+        if (p->exec_fire && p->exec_redirect && !p->exec_kill) {
+            epoch = (epoch + 1) & mask;
+            pending_epoch = epoch;
+            pending = !(p->fetch_valid && p->fetch_epoch == pending_epoch);
+        }
+    }
+}
+
+/* ---- scripts ------------------------------------------------------------------------------ */
+
+/* A load-use hazard right after a misprediction while a wrong-path entry holds a slot; the
+   legal stalled form; and a wrong-path entry that still blocks a right-path reader. */
+static int build_loaduse_mispredict(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e0 = 0, e1 = 1 & (int)mask, e2 = 2 & (int)mask, e3 = 3 & (int)mask;
+    if (s.cfg.sb_size < 2)
+        return -1;
+    at(0);
+    /* branch B taken to +0x40; wrong-path X (writes x6) issues behind it */
+    issue(1, PC0, BEQ(0, 0, 0x40), e0);
+    issue(2, PC0 + 4, ADDI(6, 0, 1), e0);
+    fire(3, 0, 1, PC0 + 0x40);
+    fetch(4, PC0 + 0x40, e1);
+    /* load L at the target while X still holds a slot; U uses it at once: RAW */
+    issue(5, PC0 + 0x40, LW(5, 1, 0), e1);
+    fire(6, 1, 0, 0);                               /* X killed */
+    issue(6, PC0 + 0x44, ADD(7, 5, 6), e1);
+    expect(6, CL_RAW);
+    dmem(7, 0);
+    fire(8, 0, 0, 0);
+    writeback(8, 5, 0x11);
+    fire(9, 0, 0, 0);
+    writeback(9, 7, 0x22);
+    /* the same after a second misprediction, with the reader stalled until the load is done */
+    issue(10, PC0 + 0x48, BEQ(0, 0, 0x38), e1);
+    issue(11, PC0 + 0x4c, ADDI(8, 0, 1), e1);
+    fire(12, 0, 1, PC0 + 0x80);
+    fetch(13, PC0 + 0x80, e2);
+    issue(14, PC0 + 0x80, LW(9, 1, 0), e2);
+    fire(15, 1, 0, 0);
+    dmem(16, 0);
+    fire(17, 0, 0, 0);
+    writeback(17, 9, 0x33);
+    issue(18, PC0 + 0x84, ADD(10, 9, 8), e2);
+    fire(19, 0, 0, 0);
+    writeback(19, 10, 0x44);
+    /* a wrong-path entry's destination blocks a right-path reader while it is in flight */
+    issue(20, PC0 + 0x88, BEQ(0, 0, 0x38), e2);
+    issue(21, PC0 + 0x8c, ADDI(11, 0, 3), e2);
+    fire(22, 0, 1, PC0 + 0xc0);
+    fetch(23, PC0 + 0xc0, e3);
+    issue(24, PC0 + 0xc0, ADD(12, 11, 0), e3);
+    expect(24, CL_RAW);
+    fire(25, 1, 0, 0);
+    fire(26, 0, 0, 0);
+    writeback(26, 12, 0x55);
+    at(40);
+    figure("retire_records", 8);
+    return 0;
+}
+
+/* A scoreboard filled by stores and branches (no destinations), one issue too many, the
+   untracked mode with RAW paused, its end, and a full scoreboard that frees a slot in the
+   same cycle as an issue. */
+static int build_store_branch_fill(void)
+{
+    int size = s.cfg.sb_size;
+    int i = 1, hold_end, pin;
+    uint64_t pc = PC0;
+    at(0);
+    for (int k = 0; k < size; k++, i++, pc += 4)
+        issue(i, pc, (k & 1) ? BEQ(1, 2, 8) : SW(1, 2, 4 * k), 0);
+    issue(i, pc, ADDI(3, 1, 1), 0);                 /* overrun */
+    expect(i, CL_OVERRUN);
+    i++; pc += 4;
+    issue(i, pc, ADD(4, 3, 3), 0);                  /* untracked, RAW paused */
+    i++; pc += 4;
+    checkpoint(i + 5, 0x00ff003fu, 0x02u | 1u << 2 | 1u << 3 | 1u << 5 | (uint32_t)(size + 2) << 16);
+    hold_end = i + HOLD_CYCLES;
+    i = hold_end;
+    for (int k = 0; k < size; k++, i++) {
+        fire(i, 0, 0, 0);
+        if (!(k & 1))
+            dmem(i, 1);
+    }
+    fire(i, 0, 0, 0);                               /* untracked completions: writebacks accepted */
+    writeback(i, 3, 1);
+    i++;
+    fire(i, 0, 0, 0);
+    writeback(i, 4, 2);
+    i++;
+    checkpoint(i + 5, 0x00ff003fu, 0x02u | 1u << 3 | 1u << 5);
+    i += HOLD_CYCLES;
+    /* RAW checking is back */
+    issue(i, pc, LW(5, 1, 0), 0);
+    pc += 4; i++;
+    issue(i, pc, ADD(6, 5, 0), 0);
+    expect(i, size == 1 ? CL_RAW | CL_OVERRUN : CL_RAW);   /* one slot: the reader also overruns */
+    pc += 4; i++;
+    dmem(i, 0);
+    i++;
+    fire(i, 0, 0, 0);
+    writeback(i, 5, 7);
+    i++;
+    fire(i, 0, 0, 0);
+    writeback(i, 6, 7);
+    i += 3;
+    /* full again; the oldest completes in the cycle of the next issue: no overrun */
+    for (int k = 0; k < size; k++, i++, pc += 4)
+        issue(i, pc, (k & 1) ? BEQ(1, 2, 8) : SW(1, 2, 4 * k), 0);
+    pin = i;
+    for (int k = 0; k < size; k++, pin++) {
+        fire(pin, 0, 0, 0);
+        if (!(k & 1))
+            dmem(pin, 1);
+    }
+    issue(i, pc, ADDI(7, 0, 1), 0);
+    fire(pin, 0, 0, 0);
+    writeback(pin, 7, 1);
+    at(pin + 10);
+    figure("retire_records", 2 * size + 5);
+    return 0;
+}
+
+/* x0 reads with an x0 write outstanding: destinations of x0 are no destinations and
+   writebacks to x0 are ignored, so nothing is raised. */
+static int build_x0_outstanding(void)
+{
+    if (s.cfg.sb_size < 2)
+        return -1;
+    at(0);
+    issue(1, PC0, ADDI(0, 1, 5), 0);
+    issue(2, PC0 + 4, LW(0, 1, 0), 0);
+    fire(3, 0, 0, 0);
+    writeback(3, 0, 5);                            /* a write of x0: not a register write */
+    issue(3, PC0 + 8, ADD(2, 0, 0), 0);             /* reads x0 while the load of x0 waits */
+    dmem(4, 0);
+    fire(5, 0, 0, 0);
+    writeback(5, 0, 9);
+    fire(6, 0, 0, 0);
+    writeback(6, 2, 0);
+    issue(7, PC0 + 12, ADD(3, 0, 0), 0);
+    fire(7, 0, 0, 0);
+    writeback(7, 3, 0);
+    writeback(9, 0, 1);                             /* x0 writeback with no completion */
+    at(20);
+    figure("retire_records", 4);
+    return 0;
+}
+
+/* tready low while the delta saturates and the FIFO is full in the same cycle: the EXTENSION
+   is dropped, a later retire too, and the marker counts both plus the record it displaces. */
+static int build_sat_overflow(void)
+{
+    int depth = s.cfg.fifo_depth;
+    int drop_pin = depth + DELTA_MAX + 10;
+    int marker_pin = drop_pin + 20;
+    uint64_t pc = PC0;
+    int value = 0;
+    at(0);
+    /* START at event cycle 1 sits in the output register; the FIFO takes exactly depth retires */
+    for (int i = 1; i <= depth; i++, pc += 4)
+        retire_now(i, pc, ++value);
+    retire_now(drop_pin, pc, ++value);
+    pc += 4;
+    retire_now(marker_pin, pc, ++value);
+    pc += 4;
+    for (int i = marker_pin + 1; i <= marker_pin + 3; i++, pc += 4)
+        retire_now(i, pc, ++value);
+    tready_low(0, marker_pin + 1);
+    at(marker_pin + 40);
+    figure("dropped", 3);
+    figure("markers", 1);
+    figure("marker_count", 3);
+    figure("marker_elapsed", marker_pin - depth);
+    figure("extensions", 0);
+    figure("retire_records", depth + 3);
+    return 0;
+}
+
+/* The FIFO overflows first and the delta saturates later, tready low throughout: with drops
+   waiting no EXTENSION is made, so the marker counts the dropped retire and the one it
+   displaces, and its elapsed count runs past DELTA_MAX. */
+static int build_sat_after_drop(void)
+{
+    int depth = s.cfg.fifo_depth;
+    int marker_pin = depth + 1 + DELTA_MAX + 40;
+    uint64_t pc = PC0;
+    int value = 0;
+    at(0);
+    for (int i = 1; i <= depth + 1; i++, pc += 4)      /* the last one finds no room */
+        retire_now(i, pc, ++value);
+    retire_now(marker_pin, pc, ++value);
+    pc += 4;
+    retire_now(marker_pin + 1, pc, ++value);
+    tready_low(0, marker_pin + 1);
+    at(marker_pin + 40);
+    figure("dropped", 2);
+    figure("markers", 1);
+    figure("marker_count", 2);
+    figure("marker_elapsed", marker_pin - depth);
+    figure("extensions", 0);
+    figure("retire_records", depth + 1);
+    return 0;
+}
+
+/* One record a cycle sustained with tready high; a tready-low burst of exactly FIFO_DEPTH
+   cycles loses nothing; a burst one cycle longer loses one record and the marker displaces
+   the next. */
+static int build_stream(void)
+{
+    int depth = s.cfg.fifo_depth;
+    int burst1 = 220, burst2 = 450;
+    uint64_t pc = PC0;
+    int value = 0;
+    at(0);
+    for (int i = 1; i <= 300; i++, pc += 4)
+        retire_now(i, pc, ++value);
+    for (int i = 400; i <= 500; i++, pc += 4)
+        retire_now(i, pc, ++value);
+    tready_low(burst1, burst1 + depth - 1);
+    tready_low(burst2, burst2 + depth);
+    checkpoint(270, 0x3f10u, (uint32_t)depth << 8);   /* the FIFO stays exactly full, no drops waiting */
+    at(620);
+    figure("dropped", 2);
+    figure("markers", 1);
+    figure("marker_count", 2);
+    figure("marker_elapsed", 2);
+    figure("min_sustained", 200);
+    figure("retire_records", 399);
+    figure("max_level", depth);
+    return 0;
+}
+
+/* A core stalled for more than three saturations of the delta: three EXTENSION records. */
+static int build_extension(void)
+{
+    int last = 1 + 3 * DELTA_MAX + 50;
+    at(0);
+    retire_now(1, PC0, 1);
+    retire_now(last, PC0 + 4, 2);
+    at(last + 20);
+    figure("extensions", 3);
+    figure("last_retire_delta", 50);
+    figure("retire_records", 2);
+    figure("dropped", 0);
+    return 0;
+}
+
+/* ---- fuzz: bad input on the tap --------------------------------------------------------------- */
+
+static uint32_t fuzz_state;
+
+static uint32_t fuzz_next(void)
+{
+    uint32_t x = fuzz_state;
+    x ^= x << 13;
+    x ^= x >> 17;
+    x ^= x << 5;
+    fuzz_state = x;
+    return x;
+}
+
+static int chance(int percent) { return (int)(fuzz_next() % 100) < percent; }
+
+static int fuzz_reg(const int *recent, int nrecent)
+{
+    if (nrecent > 0 && chance(60))
+        return recent[fuzz_next() % (uint32_t)nrecent];
+    return (int)(fuzz_next() % 32);
+}
+
+/* Legal and illegal encodings of every opcode the decoder knows, and some it must not. */
+static uint32_t fuzz_instr(const int *recent, int nrecent)
+{
+    int rd = fuzz_reg(recent, nrecent), rs1 = fuzz_reg(recent, nrecent), rs2 = fuzz_reg(recent, nrecent);
+    int imm = (int)(fuzz_next() % 4096) - 2048;
+    switch (fuzz_next() % 22) {
+    case 0:  return ADDI(rd, rs1, imm);
+    case 1:  return ADD(rd, rs1, rs2);
+    case 2:  return ADD(rd, rs1, rs2) | 0x40000000u;                       /* SUB */
+    case 3:  return ADD(rd, rs1, rs2) | 0x40000000u | 1u << 12;            /* illegal SLL */
+    case 4:  return enc_i(0x13, rd, 1, rs1, (int)(fuzz_next() % 64) | (chance(70) ? 0 : 0x400));
+    case 5:  return enc_i(0x13, rd, 5, rs1, (int)(fuzz_next() % 64) | (chance(50) ? 0x400 : 0x200));
+    case 6:  return LW(rd, rs1, imm);
+    case 7:  return enc_i(0x03, rd, fuzz_next() % 8, rs1, imm);            /* LD, LWU, illegal 7 */
+    case 8:  return SW(rs2, rs1, imm);
+    case 9:  return SW(rs2, rs1, imm) | (fuzz_next() % 8) << 12;
+    case 10: return BEQ(rs1, rs2, (int)(fuzz_next() % 64) * 4 - 128);
+    case 11: return BEQ(rs1, rs2, 16) | (fuzz_next() % 8) << 12;           /* incl. 010, 011 */
+    case 12: {                                                             /* JAL, often +4 */
+        uint32_t off = chance(30) ? 4u : (uint32_t)((fuzz_next() % 256) * 4);
+        return 0x6fu | (uint32_t)rd << 7 | ((off >> 1) & 0x3ff) << 21 | ((off >> 11) & 1) << 20 |
+               ((off >> 12) & 0xff) << 12;
+    }
+    case 13: return enc_i(0x67, rd, chance(80) ? 0 : 1, rs1, imm);         /* JALR */
+    case 14: return 0x37u | (uint32_t)rd << 7 | (fuzz_next() & 0xfffff000u);  /* LUI */
+    case 15: return 0x17u | (uint32_t)rd << 7 | (fuzz_next() & 0xfffff000u);  /* AUIPC */
+    case 16: return chance(70) ? 0x0ff0000fu : 0x0000100fu;                 /* FENCE, FENCE.I */
+    case 17: return chance(50) ? 0x00000073u : (chance(50) ? 0x00100073u : 0x30200073u);
+    case 18: return enc_i(0x1b, rd, fuzz_next() % 8, rs1, imm);            /* OP-IMM-32 */
+    case 19: return (ADD(rd, rs1, rs2) ^ 0x33u ^ 0x3bu) | (fuzz_next() % 8) << 12;  /* OP-32 */
+    case 20: return 0x73u | (uint32_t)rd << 7 | 1u << 12 | (uint32_t)rs1 << 15;    /* CSRRW */
+    default: return fuzz_next();                                            /* anything */
+    }
+}
+
+/* Random pins every cycle: issues, completions, kills, redirects, writebacks, memory requests,
+   fetches and pipe_empty with no pipeline behind them. The in-flight count is kept near the
+   scoreboard's size and most pins follow the tap contract, so that every check is met as well
+   as broken: overruns, underruns and orphans are occasional, not constant. */
+static int build_fuzz(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    unsigned epoch = 0;
+    uint64_t issue_pc = PC0, fetch_pc = PC0;
+    uint64_t targets[4] = { PC0, PC0 + 0x40, PC0 + 0x100, PC0 + 0x200 };
+    int recent[6] = { 1, 2, 3, 4, 5, 6 };
+    int dst[64], head = 0, inflight = 0;
+    int nrecent = 6, length = s.cfg.length > 0 ? s.cfg.length : 20000;
+    int low_left = 0, pending = 0;
+    fuzz_state = s.cfg.seed * 2654435761u + 0x2545f491u;
+    if (fuzz_state == 0)
+        fuzz_state = 1;
+    for (int i = 0; i < length; i++) {
+        tap_pins_t *p = at(i);
+        int issue = inflight < s.cfg.sb_size ? chance(50) : chance(4);
+        int complete = inflight > 0 ? chance(55) : (issue ? chance(30) : chance(2));
+        p->pipe_empty = (uint8_t)(chance(90) ? (inflight == 0 && !pending) : chance(50));
+        if (chance(pending ? 70 : 50)) {
+            p->fetch_valid = 1;
+            p->fetch_pc = chance(85) ? fetch_pc : targets[fuzz_next() % 4] + 4 * (fuzz_next() % 4);
+            p->fetch_epoch = (uint8_t)(chance(85) ? epoch : (fuzz_next() & mask));
+            if (p->fetch_epoch == epoch)
+                pending = 0;
+            fetch_pc += 4;
+        }
+        if (issue) {
+            uint32_t instr = fuzz_instr(recent, nrecent);
+            p->decode_fire = 1;
+            p->decode_pc = chance(95) ? issue_pc : targets[fuzz_next() % 4];
+            p->decode_instr = instr;
+            p->decode_epoch = (uint8_t)(chance(92) ? epoch : (fuzz_next() & mask));
+            issue_pc = p->decode_pc + 4;
+            recent[fuzz_next() % 6] = (int)((instr >> 7) & 31);
+            dst[(head + inflight) % 64] = (int)((instr >> 7) & 31);
+            inflight++;
+        }
+        if (complete) {
+            int rd = inflight > 0 ? dst[head] : 0;
+            p->exec_fire = 1;
+            p->exec_kill = (uint8_t)chance(15);
+            if (chance(12)) {
+                uint64_t target = chance(70) ? targets[fuzz_next() % 4] : issue_pc + 4 * (fuzz_next() % 8);
+                p->exec_redirect = 1;
+                p->exec_target = target;
+                if (chance(90)) {
+                    epoch = (epoch + 1) & mask;
+                    fetch_pc = target;
+                    issue_pc = target;
+                    pending = 1;
+                }
+            }
+            if (!p->exec_kill && rd != 0 && chance(85)) {
+                p->wb_en = 1;
+                p->wb_rd = (uint8_t)(chance(95) ? rd : fuzz_reg(recent, nrecent));
+                p->wb_data = ((uint64_t)fuzz_next() << 32) | fuzz_next();
+            }
+            if (inflight > 0) {
+                head = (head + 1) % 64;
+                inflight--;
+            }
+        } else if (chance(3)) {
+            p->wb_en = 1;                                  /* orphan, or ignored for x0 */
+            p->wb_rd = (uint8_t)fuzz_reg(recent, nrecent);
+            p->wb_data = fuzz_next();
+        }
+        if (chance(15)) {
+            p->dmem_valid = 1;
+            p->dmem_write = (uint8_t)chance(50);
+        }
+        if (inflight > 60) {
+            inflight = 0;                                  /* keep the model's queue bounded */
+            head = 0;
+        }
+        /* tready: mostly high, with low bursts around the FIFO depth */
+        if (low_left > 0) {
+            low_left--;
+            s.cyc[i].tready = 0;
+        } else if (chance(3)) {
+            low_left = (int)(fuzz_next() % (uint32_t)(2 * s.cfg.fifo_depth + 4));
+            s.cyc[i].tready = 0;
+        } else {
+            s.cyc[i].tready = chance(85);
+        }
+    }
+    at(length + 10);
+    return 0;
+}
+
+int script_build(const char *name, const script_config_t *cfg)
+{
+    int rc;
+    free(s.cyc);
+    memset(&s, 0, sizeof s);
+    s.cfg = *cfg;
+    if (strcmp(name, "loaduse_mispredict") == 0)
+        rc = build_loaduse_mispredict();
+    else if (strcmp(name, "store_branch_fill") == 0)
+        rc = build_store_branch_fill();
+    else if (strcmp(name, "x0_outstanding") == 0)
+        rc = build_x0_outstanding();
+    else if (strcmp(name, "sat_overflow") == 0)
+        rc = build_sat_overflow();
+    else if (strcmp(name, "sat_after_drop") == 0)
+        rc = build_sat_after_drop();
+    else if (strcmp(name, "stream") == 0)
+        rc = build_stream();
+    else if (strcmp(name, "extension") == 0)
+        rc = build_extension();
+    else if (strcmp(name, "fuzz") == 0)
+        rc = build_fuzz();
+    else
+        rc = -1;
+    if (rc == 0 && strcmp(name, "fuzz") != 0)
+        derive_pipe_empty();
+    return rc;
+}
+
+int script_length(void) { return s.len; }
+
+void script_pins(int index, tap_pins_t *pins)
+{
+    if (index >= 0 && index < s.len) {
+        *pins = s.cyc[index].pins;
+    } else {
+        memset(pins, 0, sizeof *pins);
+        pins->pipe_empty = 1;
+    }
+}
+
+int script_tready(int index)
+{
+    return (index >= 0 && index < s.len) ? s.cyc[index].tready : 1;
+}
+
+int script_expect_count(void) { return s.nexpect; }
+
+void script_expect(int i, int *pin_index, int *classes)
+{
+    *pin_index = s.expect[i].pin;
+    *classes = s.expect[i].classes;
+}
+
+int script_checkpoint_count(void) { return s.ncheck; }
+
+int script_checkpoint(int i, uint32_t *status_mask, uint32_t *status_value)
+{
+    *status_mask = s.check[i].mask;
+    *status_value = s.check[i].value;
+    return s.check[i].pin;
+}
+
+long long script_figure(const char *name)
+{
+    for (int i = 0; i < s.nfigure; i++)
+        if (strcmp(s.figure[i].name, name) == 0)
+            return s.figure[i].value;
+    return -1;
+}
