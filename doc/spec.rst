@@ -229,7 +229,8 @@ first program with no software. Transitions happen at the end of a cycle.
   with a new start record. Everything the checkers hold (scoreboard, epoch, window,
   expected PC) starts afresh; capture, sticky bits and counters are kept.
 * **Trace idle.** ``trace_start_ok`` is low while an end record or a drop marker is still
-  waiting to be written, and in any cycle in which the FIFO cannot accept a record.
+  waiting to be written, and while the FIFO is full (its level is FIFO_DEPTH, whatever
+  tready does in the cycle, so that the stream's tready never reaches the checking path).
   Arming waits for it, so a session never starts without its start record.
 * **Freeze.** With MODE.FREEZE_EN = 1, a trigger in capture cycle *t* (the first enabled
   violation, see below) leaves MODE.POST_COUNT more active cycles: the last active cycle
@@ -684,12 +685,12 @@ DELTA_MAX).
 same cycle. Outputs ``fifo_wr_en``, ``fifo_wr_data``, ``fifo_wr_last``, ``start_write``
 (the start record is written this cycle), ``pack_write`` (a packer-stage record is
 written), ``drop_event`` (a record dropped this cycle), ``drops_pending`` (*reg*),
-``trace_start_ok`` (combinational: nothing waiting, no end or marker to write this cycle,
-and ``fifo_wr_room``).
+``trace_start_ok`` (nothing waiting, no end record in the stage register, and
+``fifo_full`` low).
 
 ``apron_sync_fifo`` (WIDTH, DEPTH): ``wr_room`` = not full or ``rd_ready``; ``rd_valid``
 = not empty or ``wr_en`` (write-through); a read takes place when ``rd_valid`` and
-``rd_ready``; ``level[5:0]``. A write without room is a protocol error (bound checker).
+``rd_ready``; ``full`` (level = DEPTH) and ``level[5:0]``, both from registers. A write without room is a protocol error (bound checker).
 
 ``apron_ram_1r1w`` (WIDTH, DEPTH, ADDR_W): ``wr_en``, ``wr_addr``, ``wr_data``,
 ``rd_addr``, ``rd_data`` (combinational read of the addressed word).

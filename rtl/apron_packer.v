@@ -35,6 +35,7 @@ module apron_packer #(
     input  wire [           63:0] elapsed,
     input  wire                   delta_sat,
     input  wire                   fifo_wr_room,
+    input  wire                   fifo_full,
     output wire                   fifo_wr_en,
     output wire [TDATA_WIDTH-1:0] fifo_wr_data,
     output wire                   fifo_wr_last,
@@ -320,7 +321,9 @@ module apron_packer #(
   assign fifo_wr_data   = record_data;
   assign drops_pending  = drops_pending_reg;
 
-  // The trace path is idle: no end record waiting or in the stage, no marker waiting, and room.
-  assign trace_start_ok = !end_pending_reg && !stage_end_reg && !drops_pending_reg && fifo_wr_room;
+  // The trace path is idle: no end record waiting or in the stage, no marker waiting, and the
+  // FIFO not full. Fullness is a register, so the stream's tready never reaches arming and,
+  // through it, the whole checking path.
+  assign trace_start_ok = !end_pending_reg && !stage_end_reg && !drops_pending_reg && !fifo_full;
 
 endmodule

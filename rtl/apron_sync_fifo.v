@@ -14,6 +14,7 @@ module apron_sync_fifo #(
     input  wire             rd_ready,
     output wire             rd_valid,
     output wire [WIDTH-1:0] rd_data,
+    output wire             full,
     output wire [      5:0] level
 );
 
@@ -48,6 +49,8 @@ module apron_sync_fifo #(
   assign wr_room = !fifo_full || rd_ready;
   assign rd_valid = !fifo_empty || wr_en;
   assign rd_data = fifo_empty ? wr_data : ram_rd_data;
+  // Registered fullness, for decisions that must not wait on the reader's ready.
+  assign full = fifo_full;
 
   // Empty and read in the same cycle: the word goes straight to the reader and is not stored.
   assign write_through = fifo_empty && wr_en && rd_ready;

@@ -530,6 +530,7 @@ module apron_trace #(
   wire [TDATA_WIDTH-1:0] fifo_wr_data;
   wire                   fifo_wr_last;
   wire                   fifo_wr_room;
+  wire                   fifo_full;
   wire                   drops_pending;
 
   apron_packer #(
@@ -564,6 +565,7 @@ module apron_trace #(
       .elapsed          (elapsed),
       .delta_sat        (delta_sat),
       .fifo_wr_room     (fifo_wr_room),
+      .fifo_full        (fifo_full),
       .fifo_wr_en       (fifo_wr_en),
       .fifo_wr_data     (fifo_wr_data),
       .fifo_wr_last     (fifo_wr_last),
@@ -592,6 +594,7 @@ module apron_trace #(
       .rd_ready(fifo_rd_ready),
       .rd_valid(fifo_rd_valid),
       .rd_data (fifo_rd_data),
+      .full    (fifo_full),
       .level   (fifo_level)
   );
 

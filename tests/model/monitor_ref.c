@@ -585,8 +585,9 @@ void monref_step(const tap_pins_t *cap_in, int tready)
             wr_en = 1; wr_type = REC_END; pack_write = 1;
             m.end_waiting = 0;
         }
-        /* trace_start_ok: nothing waiting, nothing of the packer written now, and room */
-        trace_start_ok = !waiting_at_start && !m.drops_waiting && !wr_en && room;
+        /* trace_start_ok: nothing waiting, nothing of the packer written now, and the FIFO
+           not full (its level alone, never tready) */
+        trace_start_ok = !waiting_at_start && !m.drops_waiting && !wr_en && m.level < depth;
     }
 
     /* ---- arming --------------------------------------------------------------------------- */
