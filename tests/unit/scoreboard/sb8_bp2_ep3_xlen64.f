@@ -1,0 +1,9 @@
+rtl/apron_scoreboard.v
+sva/apron_scoreboard_sva.sv
+tests/unit/scoreboard/scoreboard_ref_pkg.sv
+tests/unit/scoreboard/tb_scoreboard.sv
+--top-module tb_scoreboard
+-GXLEN=64
+-GSB_SIZE=8
+-GBYPASS=2
+-GEPOCH_W=3
