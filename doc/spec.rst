@@ -406,7 +406,8 @@ Violation capture, interrupt and trigger
 * **First capture.** In the first cycle with an enabled violation while CAPTURE_VALID is 0,
   the capture registers take the event cycle, the pc and instr by priority, the masked
   class vector and the UNDERRUN sub-code, and CAPTURE_VALID is set. They hold until
-  CTRL.CLEAR_CAPTURE. That cycle is the *trigger*: ``trigger`` pulses in the next cycle,
+  CTRL.CLEAR_CAPTURE, which zeroes them; a violation in the cycle of that clear, while a
+  capture is still held, is not captured. That cycle is the *trigger*: ``trigger`` pulses in the next cycle,
   IRQ_STATUS.VIOLATION is set, and the freeze count starts.
 * **Sticky bits** (STICKY, write one to clear) and **per-class counters** (32 bits,
   saturating; cleared by CTRL.CLEAR_COUNTERS) take every enabled violation.

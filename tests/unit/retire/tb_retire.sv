@@ -1,0 +1,299 @@
+// Unit test of apron_retire (combinational): every ORPHAN case and every retire-event field,
+// exhaustively over the control pins and then on seeded random data, against a reference
+// written from doc/spec.rst ("Violation classes" and "Unit interfaces"). The unit holds no
+// state, so reset in operation does not apply; the data pins are random in every case.
+`timescale 1ns / 1ps
+
+module tb_retire #(
+    parameter integer XLEN = 32
+);
+  localparam integer WatchdogCycles = 200000;
+  localparam integer RandomCases = 50000;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic check_active;
+  logic cap_exec_fire;
+  logic cap_exec_kill;
+  logic cap_exec_redirect;
+  logic cap_wb_en;
+  logic [4:0] cap_wb_rd;
+  logic [XLEN-1:0] cap_wb_data;
+  logic comp_valid;
+  logic comp_tracked;
+  logic [XLEN-1:0] comp_pc;
+  logic [31:0] comp_instr;
+  logic [4:0] comp_dst;
+  logic comp_dst_valid;
+  logic [XLEN-1:0] expected_pc;
+  wire orphan_flag;
+  wire ev_valid;
+  wire ev_killed;
+  wire [XLEN-1:0] ev_pc;
+  wire [31:0] ev_instr;
+  wire ev_wb;
+  wire [XLEN-1:0] ev_wb_data;
+  wire ev_redirect;
+  wire ev_untracked;
+  wire retire_inc;
+
+  apron_retire #(
+      .XLEN(XLEN)
+  ) dut (
+      .check_active     (check_active),
+      .cap_exec_fire    (cap_exec_fire),
+      .cap_exec_kill    (cap_exec_kill),
+      .cap_exec_redirect(cap_exec_redirect),
+      .cap_wb_en        (cap_wb_en),
+      .cap_wb_rd        (cap_wb_rd),
+      .cap_wb_data      (cap_wb_data),
+      .comp_valid       (comp_valid),
+      .comp_tracked     (comp_tracked),
+      .comp_pc          (comp_pc),
+      .comp_instr       (comp_instr),
+      .comp_dst         (comp_dst),
+      .comp_dst_valid   (comp_dst_valid),
+      .expected_pc      (expected_pc),
+      .orphan_flag      (orphan_flag),
+      .ev_valid         (ev_valid),
+      .ev_killed        (ev_killed),
+      .ev_pc            (ev_pc),
+      .ev_instr         (ev_instr),
+      .ev_wb            (ev_wb),
+      .ev_wb_data       (ev_wb_data),
+      .ev_redirect      (ev_redirect),
+      .ev_untracked     (ev_untracked),
+      .retire_inc       (retire_inc)
+  );
+
+  // ------------------------------------------------------------------ seeded generator
+  logic [63:0] rng_state = 64'h2545_F491_4F6C_DD1D;
+
+  function automatic logic [31:0] rnd32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[63:32];
+  endfunction
+
+  function automatic logic [XLEN-1:0] rnd_xlen();
+    logic [63:0] wide;
+    wide = {rnd32(), rnd32()};
+    return wide[XLEN-1:0];
+  endfunction
+
+  function automatic bit chance(input integer percent);
+    return (rnd32() % 100) < percent;
+  endfunction
+
+  integer case_count = 0;
+  integer orphan_count = 0;
+  integer cycle_index = 0;
+
+  always @(posedge clk) begin
+    cycle_index <= cycle_index + 1;
+    if (cycle_index > WatchdogCycles) $fatal(1, "watchdog: test did not finish");
+  end
+
+  // ------------------------------------------------------------------ reference and compare
+  // Fields of the event are compared only with ev_valid (the packer ignores them otherwise);
+  // orphan_flag, ev_valid and retire_inc are compared in every case.
+  task automatic check_case(input string what);
+    logic want_valid;
+    logic want_orphan;
+    logic write;
+    #1;
+    write = cap_wb_en && (cap_wb_rd != 5'd0);
+    want_valid = check_active && comp_valid;
+    want_orphan = check_active && write &&
+        (!comp_valid || (comp_tracked && (!comp_dst_valid || comp_dst != cap_wb_rd)));
+    if (orphan_flag !== want_orphan)
+      $fatal(
+          1,
+          "case %0d (%s): orphan_flag expected %0b got %0b",
+          case_count,
+          what,
+          want_orphan,
+          orphan_flag
+      );
+    if (ev_valid !== want_valid)
+      $fatal(
+          1, "case %0d (%s): ev_valid expected %0b got %0b", case_count, what, want_valid, ev_valid
+      );
+    if (retire_inc !== (want_valid && !cap_exec_kill))
+      $fatal(
+          1,
+          "case %0d (%s): retire_inc expected %0b got %0b",
+          case_count,
+          what,
+          want_valid && !cap_exec_kill,
+          retire_inc
+      );
+    if (want_valid) begin
+      if (ev_killed !== cap_exec_kill)
+        $fatal(
+            1,
+            "case %0d (%s): ev_killed expected %0b got %0b",
+            case_count,
+            what,
+            cap_exec_kill,
+            ev_killed
+        );
+      if (ev_pc !== (comp_tracked ? comp_pc : expected_pc))
+        $fatal(
+            1,
+            "case %0d (%s): ev_pc expected %h got %h",
+            case_count,
+            what,
+            comp_tracked ? comp_pc : expected_pc,
+            ev_pc
+        );
+      if (ev_instr !== (comp_tracked ? comp_instr : 32'd0))
+        $fatal(
+            1,
+            "case %0d (%s): ev_instr expected %h got %h",
+            case_count,
+            what,
+            comp_tracked ? comp_instr : 32'd0,
+            ev_instr
+        );
+      if (ev_wb !== write)
+        $fatal(1, "case %0d (%s): ev_wb expected %0b got %0b", case_count, what, write, ev_wb);
+      if (write && ev_wb_data !== cap_wb_data)
+        $fatal(
+            1,
+            "case %0d (%s): ev_wb_data expected %h got %h",
+            case_count,
+            what,
+            cap_wb_data,
+            ev_wb_data
+        );
+      if (ev_redirect !== (cap_exec_redirect && !cap_exec_kill))
+        $fatal(
+            1,
+            "case %0d (%s): ev_redirect expected %0b got %0b",
+            case_count,
+            what,
+            cap_exec_redirect && !cap_exec_kill,
+            ev_redirect
+        );
+      if (ev_untracked !== !comp_tracked)
+        $fatal(
+            1,
+            "case %0d (%s): ev_untracked expected %0b got %0b",
+            case_count,
+            what,
+            !comp_tracked,
+            ev_untracked
+        );
+    end
+    if (want_orphan) orphan_count++;
+    case_count++;
+    @(negedge clk);
+  endtask
+
+  task automatic randomize_data();
+    cap_wb_data = rnd_xlen();
+    comp_pc = rnd_xlen();
+    comp_instr = rnd32();
+    expected_pc = rnd_xlen();
+    comp_dst = 5'(rnd32());
+  endtask
+
+  // ------------------------------------------------------------------ directed
+  // Every control combination that the scoreboard can present: comp_valid only with an
+  // active fire. wb_rd is x0, the entry's destination, or another register.
+  task automatic exhaustive();
+    for (int bits = 0; bits < 256; bits++) begin
+      for (int rd_choice = 0; rd_choice < 3; rd_choice++) begin
+        randomize_data();
+        check_active = bits[0];
+        cap_exec_fire = bits[1];
+        comp_valid = bits[2] && bits[0] && bits[1];
+        comp_tracked = bits[3];
+        comp_dst_valid = bits[4];
+        cap_exec_kill = bits[5];
+        cap_exec_redirect = bits[6];
+        cap_wb_en = bits[7];
+        if (comp_dst == 5'd0) comp_dst = 5'd9;
+        case (rd_choice)
+          0: cap_wb_rd = 5'd0;
+          1: cap_wb_rd = comp_dst;
+          default: cap_wb_rd = comp_dst ^ 5'(1 + rnd32() % 31);
+        endcase
+        check_case($sformatf("control %02h rd choice %0d", bits, rd_choice));
+      end
+    end
+  endtask
+
+  // The ORPHAN cases one by one, each with its expected flag written out.
+  task automatic orphan_cases();
+    randomize_data();
+    check_active = 1'b1;
+    comp_dst = 5'd7;
+    // Writeback with no completion.
+    {cap_exec_fire, comp_valid, comp_tracked, comp_dst_valid} = 4'b0000;
+    {cap_wb_en, cap_wb_rd} = {1'b1, 5'd7};
+    #1 if (orphan_flag !== 1'b1) $fatal(1, "orphan: writeback with no completion not flagged");
+    check_case("no completion");
+    // Writeback with an underrun fire.
+    {cap_exec_fire, comp_valid} = 2'b10;
+    #1 if (orphan_flag !== 1'b1) $fatal(1, "orphan: writeback with an underrun not flagged");
+    check_case("underrun");
+    // Stored entry without destination.
+    {cap_exec_fire, comp_valid, comp_tracked, comp_dst_valid} = 4'b1110;
+    #1 if (orphan_flag !== 1'b1) $fatal(1, "orphan: entry without destination not flagged");
+    check_case("no destination");
+    // Stored entry with another destination.
+    {comp_dst_valid, cap_wb_rd} = {1'b1, 5'd8};
+    #1 if (orphan_flag !== 1'b1) $fatal(1, "orphan: other destination not flagged");
+    check_case("other destination");
+    // Matching destination: fine, killed or not.
+    cap_wb_rd = 5'd7;
+    #1 if (orphan_flag !== 1'b0) $fatal(1, "orphan: matching destination flagged");
+    check_case("matching destination");
+    // Untracked completion: accepted whatever rd.
+    {comp_tracked, comp_dst_valid, cap_wb_rd} = {1'b0, 1'b0, 5'd30};
+    #1 if (orphan_flag !== 1'b0) $fatal(1, "orphan: untracked completion flagged");
+    check_case("untracked");
+    // x0 writes are never register writes.
+    {cap_exec_fire, comp_valid, cap_wb_rd} = {1'b0, 1'b0, 5'd0};
+    #1 if (orphan_flag !== 1'b0 || ev_valid !== 1'b0) $fatal(1, "orphan: x0 write flagged");
+    check_case("x0");
+    // Inactive cycle: nothing.
+    {check_active, cap_wb_rd} = {1'b0, 5'd3};
+    #1 if (orphan_flag !== 1'b0) $fatal(1, "orphan: inactive cycle flagged");
+    check_case("inactive");
+  endtask
+
+  // ------------------------------------------------------------------ random
+  task automatic random_phase(input logic [63:0] seed);
+    rng_state = seed;
+    for (int n = 0; n < RandomCases; n++) begin
+      randomize_data();
+      check_active = chance(90);
+      cap_exec_fire = chance(60);
+      comp_valid = check_active && cap_exec_fire && chance(90);
+      comp_tracked = chance(80);
+      comp_dst_valid = chance(70);
+      cap_exec_kill = chance(25);
+      cap_exec_redirect = chance(30);
+      cap_wb_en = chance(60);
+      cap_wb_rd = chance(60) ? comp_dst : 5'(rnd32());
+      check_case("random");
+    end
+  endtask
+
+  initial begin
+    @(negedge clk);
+    exhaustive();
+    orphan_cases();
+    random_phase(64'h0F1E_2D3C_4B5A_6978);
+    random_phase(64'h1357_9BDF_2468_ACE0);
+    if (orphan_count < 1000) $fatal(1, "too few orphan cases: %0d", orphan_count);
+    $display("retire XLEN=%0d: %0d cases, %0d orphan", XLEN, case_count, orphan_count);
+    $display("TEST PASSED");
+    $finish;
+  end
+endmodule
