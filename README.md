@@ -25,10 +25,9 @@ formats.
 
 ## Build and test
 
-Tools: Verilator 5.052, slang, verible-verilog-format, Yosys 0.69, SymbiYosys with abc and yices,
-GNU make, Python 3 and
-`gcc-riscv64-unknown-elf` (Debian package). `.ci/run` installs the Debian packages and
-checks for the rest.
+Tools: Verilator 5.052, slang, verible-verilog-format, Yosys 0.69, SymbiYosys (abc pdr,
+yices), GNU make, Python 3 and `gcc-riscv64-unknown-elf` (Debian package). `.ci/run`
+installs the Debian packages and checks for the rest, which come with the machine image.
 
 The test command:
 
