@@ -12,6 +12,9 @@ VERIBLE   ?= verible-verilog-format
 TEST_TIMEOUT ?= 600
 
 VFLAGS    := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Irtl -Isva
+# Unit testbenches compile to large C++ functions; unoptimised they build several times
+# faster and still run in seconds.
+UNIT_VFLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+1
 
 RTL_FILES := $(sort $(wildcard rtl/*.v))
@@ -20,13 +23,15 @@ TB_FILES  := $(sort $(wildcard tests/tb/*.sv tests/unit/*/*.sv))
 TEST_RESULTS :=
 
 .PHONY: all lint elab test clean
-all: lint elab test
+all: lint elab formal test coverage mutants
 
 # ------------------------------------------------------------------ programs and top-level tests
 include tests/cases/cases.mk
 include tests/model/selftest/selftest.mk
 -include tests/tb/tb.mk
 include formal/formal.mk
+include mutants/mutants.mk
+include coverage/coverage.mk
 
 # The core model's own self-test (every program, both pipelines, every fault kind).
 TEST_RESULTS += $(RESULTS)/model/selftest.result
@@ -48,7 +53,7 @@ test-unit: $(UNIT_RESULTS)
 $(RESULTS)/unit/%.result: tests/unit/%.f $(RTL_FILES) $(SVA_FILES) $(wildcard tests/unit/*/*)
 	@mkdir -p $(dir $@) $(dir $(LOGS)/unit/$*) $(BUILD)/unit/$*
 	@log=$(LOGS)/unit/$*.log; obj=$(BUILD)/unit/$*; plus="$$(cat tests/unit/$*.plusargs 2>/dev/null)"; \
-	if ! $(VERILATOR) $(VFLAGS) -f $< -Mdir $$obj -o Vtb > $$log 2>&1; then \
+	if ! $(VERILATOR) $(VFLAGS) $(UNIT_VFLAGS) -f $< -Mdir $$obj -o Vtb > $$log 2>&1; then \
 	  echo "FAIL build error" > $@; \
 	elif timeout $(TEST_TIMEOUT) $$obj/Vtb $(RUNFLAGS) $$plus >> $$log 2>&1 && grep -q "TEST PASSED" $$log; then \
 	  echo PASS > $@; \

@@ -1,0 +1,35 @@
+#!/usr/bin/env bash
+# Applies mutant ID of mutants/mutants.tsv to a copy of the tree in OUT/ID, runs its test there
+# and writes OUT/ID.verdict: KILLED (run-time check failure), SURVIVED or INVALID.
+# Usage: mutants/run_mutant.sh ID OUT [TIMEOUT_SECONDS], from the repository root.
+set -uo pipefail
+id=$1 out=$2 limit=${3:-300}
+row=$(awk -F'\t' -v id="$id" '$1 == id' mutants/mutants.tsv)
+IFS=$'\t' read -r _ file line kind old new test waiver <<< "$row"
+copy=$out/$id verdict=$out/$id.verdict
+say() { printf '%s\t%s\t%s:%s\t%s\t%s\t%s\n' "$id" "$kind" "$file" "$line" "$test" "$1" "$2" > "$verdict"; }
+
+[ -n "$row" ] || { mkdir -p "$out"; say INVALID "no such mutant"; exit 1; }
+rm -rf "$copy" && mkdir -p "$copy" && cp -r rtl sva tests formal mutants coverage Makefile "$copy"/
+# The old text must sit exactly once on its line; anything else means the table is stale.
+if ! awk -v n="$line" -v old="$old" -v new="$new" '
+    NR == n { at = index($0, old); rest = substr($0, at + length(old))
+              if (at == 0 || index(rest, old)) exit 1
+              $0 = substr($0, 1, at - 1) new rest; done = 1 }
+    { print } END { exit !done }' "$file" > "$copy/$file"; then
+  say INVALID "stale table: old text not once on $file:$line"; exit 1
+fi
+
+log=$copy/build/logs/$test.log result=$copy/build/results/$test.result
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$copy" -s BUILD=build TEST_TIMEOUT="$limit" \
+  TB_TIMEOUT="$limit" "build/results/$test.result" > "$copy/make.log" 2>&1
+status=$(cat "$result" 2>/dev/null)
+# A kill is a checker, comparison or watchdog failure at run time: a $error or $fatal message.
+evidence=$(grep -m1 -E '%(Error|Fatal)' "$log" 2>/dev/null | grep -v 'converge' | cut -c1-150)
+case $status in
+  PASS) say SURVIVED "test passed${waiver:+ (waived: $waiver)}" ;;
+  "FAIL run"*) if [ -n "$evidence" ]; then say KILLED "$evidence"
+               else say INVALID "run failed with no check message (time-out or crash)"; fi ;;
+  "FAIL build"*) say INVALID "build error: see $copy/make.log" ;;
+  *) say INVALID "no result: see $copy/make.log" ;;
+esac

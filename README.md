@@ -31,7 +31,7 @@ installs the Debian packages and checks for the rest, which come with the machin
 
 The test command:
 
-    make lint elab formal test
+    make lint elab formal test coverage mutants
 
 - `make lint`: Verilator `-Wall` on the RTL (each waiver is an inline
   `lint_off` with its reason beside it), Verilator and slang on the RTL with the bound checkers, slang
@@ -41,6 +41,14 @@ The test command:
   TDATA_WIDTH 256) and fails on a latch, a combinational loop, an undriven or a multiply
   driven net; it also checks that an illegal combination fails to elaborate.
 - `make formal`: the SymbiYosys proofs in `formal/`; an undecided or timed-out proof fails.
+- `make coverage`: rebuilds every unit and top-level test with Verilator line coverage,
+  runs them all, and fails below 90% of the lines or branches of `rtl/` (exclusions, each
+  with its reason, in `coverage/exclusions.txt`; none today), on any failed run or missing
+  coverage file, or on an unreached cover property of `sva/`.
+- `make mutants`: applies each of the 30 deliberate one-line RTL faults of
+  `mutants/mutants.tsv` (lines drawn by `mutants/draw.sh`, half in control logic) to a copy
+  of the tree and runs the test named for it; a build error or time-out is no kill, and
+  the target fails unless every mutant is killed or waived (at most two, with reasons).
 - `make test`: every unit test and top-level test; each writes
   `build/results/<name>.result` and a log in `build/logs/`. The closing line is
   `N passed, N failed`. Use `make -j$(nproc) test`.
@@ -86,6 +94,11 @@ below ran on this tree (results in `build/results/`).
   - detection of injected violations with the right class on the pulse vector within two
     cycles of the offending pins: 88 of 88 (100%, target 98%) over the random-injection
     runs `tb/*/inject_*`, and 131 of 131 over every run that injects faults.
+- `make coverage`: 100.0% of the RTL's lines (801 of 801) and 99.7% of its branches (286
+  of 287; the one not taken is the saturation of the marker's drop count), and all 7
+  cover properties reached.
+- `make mutants`: 28 of 30 mutants killed; the two survivors are waived as equivalent
+  (m04 proved by eqy with `mutants/m04.eqy`, m27 argued in the table).
 - `make formal`: SymbiYosys proves the scoreboard's slot accounting
   unbounded at SB_SIZE 1, 2 and 8 for each BYPASS mode; the same properties run in
   simulation as `sva/apron_scoreboard_acct_sva.sv`.
@@ -95,8 +108,10 @@ below ran on this tree (results in `build/results/`).
 Each failing test stays in the suite and is listed in `tests/known_failures.txt` too.
 No test fails today. Limits and weaknesses, each with its reason:
 
-- Not built yet: `make coverage`, `make mutants`, `make synth` and `make pnr`, and the
-  flow settings in `flow/`; no timing figure has been measured by a make target.
+- Not built yet: `make synth` and `make pnr` and the flow settings in `flow/`; no timing
+  figure has been measured by a make target.
+- Mutant m27 is waived by an argument, not a proof: its changed default of the oldest
+  entry's instr is read only behind old_valid at the top level.
 - A design review of the pre-layout netlist found long single-cycle paths at the largest
   configuration: the completing entry's static-target adder and compare into the
   violation registers, and the 32-entry FIFO read multiplexer into the stream register.
