@@ -1,4 +1,4 @@
-# apron-trace build: lint, elab and test (see README.md).
+# apron-trace build: lint, elab, formal, test, coverage and mutants (see README.md).
 # Every test writes $(RESULTS)/<name>.result (PASS or FAIL) and a log; `test` sums them up.
 
 SHELL     := /bin/bash
@@ -28,7 +28,7 @@ all: lint elab formal test coverage mutants
 # ------------------------------------------------------------------ programs and top-level tests
 include tests/cases/cases.mk
 include tests/model/selftest/selftest.mk
--include tests/tb/tb.mk
+include tests/tb/tb.mk
 include formal/formal.mk
 include mutants/mutants.mk
 include coverage/coverage.mk
