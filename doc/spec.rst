@@ -22,33 +22,37 @@ Block diagram
 
 ::
 
-   core tap pins
-        |
-        v
-   +-------------+  cap_*   +-----------+
-   | tap_capture |--------->| arm_ctrl  |---- check_active, arm_start, session_end
-   +-------------+    |     +-----------+
-                      |
-        +-------------+------------------------------------------+
-        v                                                        |
-   +-----------+  dec_*  +------------+ comp_*, old_*  +--------------+
-   | rv_decode |-------->| scoreboard |--------------->| epoch_check  |-- stale reg/mem
-   +-----------+         |            |   rp_redirect  +--------------+
-   (issue and head)      |            |--------------->| redirect_chk |-- redirect miss,
-                         |            |                +--------------+   PC sequence
-                         |            |--------------->| retire       |-- orphan, event
-                         +------------+ RAW, overrun   +--------------+
-                               |                             |
-                               v       class flags           v  retire event
-                         +--------------+             +-----------+   +----------+
-                         | viol_capture |--cycle_class>| packer    |<--| timebase |
-                         +--------------+             +-----------+   +----------+
-                          | pulses, irq,                   | write, room
-                          | trigger, capture               v
-                          v                          +-----------+   +-------------+
-   s_axil_* <--> axil_slave <--> csr_regs            | sync_fifo |-->| axis_master |--> m_axis_*
-                                                     | (ram_1r1w)|   +-------------+
-                                                     +-----------+
+   core tap pins, trig_in                                           ts_value
+        |                                                              |
+        v                                                              v
+   +-------------+  cap_*   +-----------+                        +----------+
+   | tap_capture |--------->| arm_ctrl  |-- check_active,        | timebase |-- cycle_count,
+   +-------------+    |     +-----------+   arm_start,           +----------+   elapsed,
+                      |           ^         session_end                         ts_step_err
+                      |           | freeze_trigger
+        +-------------+-----------|--------------------------+
+        v                         |                          |
+   +-----------+ dec_*  +------------+ comp_*, old_* +--------------+
+   | rv_decode |------->| scoreboard |-------------->| retire       |-- orphan, lost writeback
+   +-----------+        |            |               +--------------+
+   (issuing instr.)     | stored     |                 | reg_write, ev_pc/_instr
+                        | static     |                 v
+                        | targets    |-------------->+--------------+
+                        |            | rp_redirect,  | epoch_check  |-- stale reg/mem
+                        |            | comp_static_* +--------------+
+                        |            |-------------->| redirect_chk |-- redirect miss,
+                        +------------+               +--------------+   PC sequence
+                              | RAW, overrun                 |
+                              v        class flags           v
+                        +--------------+              +-----------+
+                        | viol_capture |--cycle_class>| packer    |<-- elapsed, cycle_count
+                        +--------------+              +-----------+
+                         | pulses, irq,                    | write; room from the level only
+                         | trigger, capture                v
+                         v                          +-----------+   +-------------+
+   s_axil_* <--> axil_slave <--> csr_regs           | sync_fifo |-->| axis_master |--> m_axis_*
+                                                    | (ram_1r1w)|   +-------------+
+                                                    +-----------+
 
 Units
 -----
@@ -57,20 +61,25 @@ Units
 unit                        role
 ==========================  ==================================================================
 ``apron_trace``             top level: ports, parameter legality, wiring only
-``apron_tap_capture``       one register stage on every tap pin (the capture stage, ``cap_*``)
+``apron_tap_capture``       one register stage on every tap pin and on ``trig_in`` (the capture
+                            stage, ``cap_*``)
 ``apron_arm_ctrl``          OFF, WAIT_EMPTY, ARMED, FROZEN; arming, session end, freeze
-``apron_rv_decode``         combinational RV32I/RV64I decode; instantiated twice, on the
-                            issuing instruction and on the completing entry
+``apron_rv_decode``         combinational RV32I/RV64I decode of the issuing instruction
 ``apron_scoreboard``        SB_SIZE in-order slots; insert, remove, search; wrong-path bits;
-                            overrun, underrun and the untracked mode; RAW
+                            overrun, underrun and the untracked mode; RAW; the static target
+                            of each entry, computed at issue
 ``apron_epoch_check``       the monitor's execute epoch; stale register and memory writes
 ``apron_redirect_check``    redirect window; expected PC; retire PC sequence; static targets
-``apron_retire``            completion to retire event; orphan writeback
+``apron_retire``            completion to retire event; the register-write test and the
+                            reported identity of the completing instruction; orphan and lost
+                            writeback
 ``apron_viol_capture``      class mask, pulse vector, first capture, sticky bits, counters,
-                            irq, trigger
-``apron_timebase``          64-bit cycle counter; elapsed count since the last written record
+                            irq, trigger, cross-trigger
+``apron_timebase``          64-bit cycle counter or shared-time sample with its step check;
+                            elapsed count since the last written record
 ``apron_packer``            record formats, at most one FIFO write a cycle, drops and marker
-``apron_sync_fifo``         FIFO_DEPTH entries of record plus tlast, with a write-through path
+``apron_sync_fifo``         FIFO_DEPTH + 1 entries of record plus tlast, with a write-through
+                            path; room from its registered level only
 ``apron_ram_1r1w``          storage wrapper: one write port, one combinational read port
 ``apron_axis_master``       AXI4-Stream register slice
 ``apron_axil_slave``        AXI4-Lite protocol engine onto a one-cycle register bus
@@ -93,7 +102,10 @@ EPOCH_W         1 .. 4     1          width of the fetch, decode and execute epo
 BYPASS          0, 1, 2    0          declared forwarding (see the bypass table)
 REDIRECT_LAT    1 .. 3     1          cycles allowed from a redirect to its target fetch
 TDATA_WIDTH     128, 256   128        record width; 256 is required at XLEN = 64
-FIFO_DEPTH      4 .. 32    16         trace FIFO entries, not counting the output register
+FIFO_DEPTH      4 .. 32    16         trace FIFO depth: the FIFO holds FIFO_DEPTH + 1
+                                      records, not counting the output register
+EXT_TIMEBASE    0, 1       0          1: absolute times are the shared time ``ts_value``
+                                      (see Timebase)
 ==============  =========  =========  ==========================================
 
 Any value outside its range, and XLEN = 64 with TDATA_WIDTH = 128, fails elaboration:
@@ -113,8 +125,9 @@ bits       field
 [10:9]     BYPASS
 [12:11]    REDIRECT_LAT
 [13]       TDATA_WIDTH is 256
-[19:14]    FIFO_DEPTH
-[31:20]    zero
+[19:14]    FIFO_DEPTH (the parameter, not the entry count)
+[20]       EXT_TIMEBASE
+[31:21]    zero
 =========  =========================================
 
 Clock, reset and timing model
@@ -144,16 +157,48 @@ t + 2         --                   ``violation_pulse``, ``trigger``; packer writ
 t + 3         --                   the record is on ``m_axis_tdata`` at the earliest
 ============  ===================  ==================================================
 
+Timebase
+========
+
+``cycle_count`` (``apron_timebase``) is the 64-bit absolute time of the capture cycle. It
+feeds exactly three things: the START record's absolute event cycle, CAP_CYCLE (its value
+in the trigger cycle) and CYCLE_LO/_HI (its value in the read cycle).
+
+============  ==============================================================================
+EXT_TIMEBASE  ``cycle_count`` in cycle *c* (cycle 0 is the first cycle after reset)
+============  ==============================================================================
+0             *c*: a counter, reset to 0, +1 every cycle; ``ts_value`` is unused
+1             ``ts_value`` of cycle *c* - 1: a capture-stage register like the tap pins
+              (``cap_ts_value``), loaded in every cycle including reset cycles and not
+              reset; in cycle 0 it holds ``ts_value`` of the last reset cycle
+============  ==============================================================================
+
+With EXT_TIMEBASE = 1 the absolute time of an event is therefore the shared time at which
+the core drove its pins. DELTA, EXTENSION, MARKER and END counts are counts of the
+monitor's own cycles at both settings, so the START cycle plus the deltas stays on the
+shared axis as long as ``ts_value`` steps by one a cycle.
+
+**Step check** (EXT_TIMEBASE = 1). Let *s(c)* be ``cycle_count`` in cycle *c*. For every
+*c* >= 1, if *s(c)* differs from *s(c - 1)* + 1 (modulo 2^64), the sticky bit TS_STEP
+(STATUS[6], ``ts_step_err``) is set at the end of cycle *c* and reads 1 from cycle *c* + 1.
+Cycle 0 is not checked: a valid bit, reset to 0 and 1 from cycle 1, marks that a previous
+sample exists. In pin terms: ``ts_value`` in cycle *t* >= 0 must be ``ts_value`` of cycle
+*t* - 1 plus one (cycle -1 being the last reset cycle), and a mismatch on the pins of
+cycle *t* sets TS_STEP at the end of cycle *t* + 1. The check runs in every arming state,
+OFF included. CTRL[3] CLEAR_TS_STEP (write one for a pulse) clears the bit; a step error
+in the cycle of the clear keeps it set. TS_STEP resets to 0 and is always 0 with
+EXT_TIMEBASE = 0.
+
 The tap contract
 ================
 
 ===============================  ===========================================================
 pins                             meaning in the cycle they are high
 ===============================  ===========================================================
-``tap_fetch_valid, _pc,          the core fetches the instruction at pc, tagged with its
-_epoch``                         fetch epoch
-``tap_decode_fire, _pc, _instr,  one instruction issues: it reads its sources in this cycle
-_epoch``                         and takes a scoreboard slot
+``tap_fetch_valid``, ``_pc``,     the core fetches the instruction at pc, tagged with its
+``_epoch``                       fetch epoch
+``tap_decode_fire``, ``_pc``,     one instruction issues: it reads its sources in this cycle
+``_instr``, ``_epoch``           and takes a scoreboard slot
 ``tap_exec_fire``                the oldest in-flight instruction completes and frees its slot
 ``tap_exec_kill``                qualifies fire: the instruction was on the wrong path and
                                  was dropped
@@ -183,7 +228,23 @@ Prediction. The front end predicts PC + 4, as in both reference documents, so ev
 control transfer that leaves the sequential path is an execute redirect.
 
 x0. A writeback with ``tap_wb_rd`` = 0 is not a register write and is ignored by every
-check.
+check. A **register write** is ``tap_wb_en`` with ``tap_wb_rd`` not 0; the test is made
+once (``reg_write``, in ``apron_retire``) and used by every check.
+
+Two more inputs are registered in the capture stage like the tap pins:
+
+=====================  ==================================================================
+input                  meaning
+=====================  ==================================================================
+``ts_value[63:0]``     the shared time, stepping by one a cycle; used only with
+                       EXT_TIMEBASE = 1 (see Timebase)
+``trig_in``            cross-trigger from another block (a watchpoint unit, another
+                       monitor, a debugger), usually a one-cycle pulse; every cycle it
+                       is high counts (see Cross-trigger); ``cap_trig_in`` resets to 0
+=====================  ==================================================================
+
+Top-level order: parameter EXT_TIMEBASE follows FIFO_DEPTH; inputs ``ts_value`` and
+``trig_in``, in that order, follow ``tap_pipe_empty``. Every other port is unchanged.
 
 Arming
 ======
@@ -229,14 +290,17 @@ first program with no software. Transitions happen at the end of a cycle.
   with a new start record. Everything the checkers hold (scoreboard, epoch, window,
   expected PC) starts afresh; capture, sticky bits and counters are kept.
 * **Trace idle.** ``trace_start_ok`` is low while an end record or a drop marker is still
-  waiting to be written, and while the FIFO is full (its level is FIFO_DEPTH, whatever
-  tready does in the cycle, so that the stream's tready never reaches the checking path).
+  waiting to be written, and while the FIFO is full (its level is FIFO_DEPTH + 1, from
+  registers only, so that the stream's tready never reaches the checking path).
   Arming waits for it, so a session never starts without its start record.
-* **Freeze.** With MODE.FREEZE_EN = 1, a trigger in capture cycle *t* (the first enabled
-  violation, see below) leaves MODE.POST_COUNT more active cycles: the last active cycle
-  is *t* + POST_COUNT and the state is FROZEN from the cycle after, which is the end cycle
-  of the session (end record, reason freeze; IRQ_STATUS.FROZEN set). FROZEN is left only
-  by disable.
+* **Freeze.** With MODE.FREEZE_EN = 1, a *freeze trigger* in active capture cycle *t*
+  (``freeze_trigger``: the violation trigger, i.e. the first enabled violation, or a
+  cross-trigger, see "Violation capture") starts the freeze count if none is running yet
+  in the session. It leaves MODE.POST_COUNT more active cycles: the last active cycle is
+  *t* + POST_COUNT and the state is FROZEN from the cycle after, which is the end cycle of
+  the session (end record, reason freeze; IRQ_STATUS.FROZEN set). A later freeze trigger
+  does not move the freeze point; a violation trigger and a cross-trigger in the same
+  cycle are one freeze trigger. FROZEN is left only by disable.
 * **Monitor reset** (``rst_n`` low) clears every control state, the FIFO and the stream;
   the monitor arms again at the next pipe_empty after reset.
 
@@ -248,31 +312,31 @@ RV32I instruction (or, at XLEN = 64, RV64I) with legal fields and every register
 its format uses is below NREGS. Unknown instructions take a slot with no sources and no
 destination and are not checked beyond slot accounting; ``instr[1:0]`` must be 2'b11.
 
-============  ========================================  ===========  =====  =====  ======
-opcode        legal encodings                           kind         rs1    rs2    rd
-============  ========================================  ===========  =====  =====  ======
-LUI           any                                       OTHER        --     --     yes
-AUIPC         any                                       OTHER        --     --     yes
-JAL           any                                       JAL          --     --     yes
-JALR          funct3 = 000                              JALR         yes    --     yes
-BRANCH        funct3 000 001 100 101 110 111            BRANCH       yes    yes    --
-LOAD          funct3 000 001 010 100 101; at 64 also    LOAD         yes    --     yes
+============  ============================================  ===========  =====  =====  ======
+opcode        legal encodings                               kind         rs1    rs2    rd
+============  ============================================  ===========  =====  =====  ======
+LUI           any                                           OTHER        --     --     yes
+AUIPC         any                                           OTHER        --     --     yes
+JAL           any                                           JAL          --     --     yes
+JALR          funct3 = 000                                  JALR         yes    --     yes
+BRANCH        funct3 000 001 100 101 110 111                BRANCH       yes    yes    --
+LOAD          funct3 000 001 010 100 101; at 64 also        LOAD         yes    --     yes
               011 (LD) and 110 (LWU)
-STORE         funct3 000 001 010; at 64 also 011 (SD)   STORE        yes    yes    --
-OP-IMM        funct3 001: imm[11:5] = 0 (RV32),          OTHER        yes    --     yes
+STORE         funct3 000 001 010; at 64 also 011 (SD)       STORE        yes    yes    --
+OP-IMM        funct3 001: imm[11:5] = 0 (RV32),             OTHER        yes    --     yes
               imm[11:6] = 0 (RV64); funct3 101:
               imm[11:5] in {0, 0100000} (RV32),
               imm[11:6] in {0, 010000} (RV64); others any
-OP            funct7 0 with any funct3; funct7 0100000   OTHER        yes    yes    yes
+OP            funct7 0 with any funct3; funct7 0100000      OTHER        yes    yes    yes
               with funct3 000 or 101
-OP-IMM-32     XLEN 64 only: funct3 000; 001 with         OTHER        yes    --     yes
+OP-IMM-32     XLEN 64 only: funct3 000; 001 with            OTHER        yes    --     yes
               funct7 0; 101 with funct7 0 or 0100000
-OP-32         XLEN 64 only: funct3 000 or 101 with       OTHER        yes    yes    yes
+OP-32         XLEN 64 only: funct3 000 or 101 with          OTHER        yes    yes    yes
               funct7 0 or 0100000; 001 with funct7 0
-MISC-MEM      funct3 = 000 (FENCE; other fields ignored) OTHER        --     --     --
-SYSTEM        exactly 0x00000073 (ECALL) or 0x00100073   SYSTEM       --     --     --
+MISC-MEM      funct3 = 000 (FENCE; other fields ignored)    OTHER        --     --     --
+SYSTEM        exactly 0x00000073 (ECALL) or 0x00100073      SYSTEM       --     --     --
               (EBREAK)
-============  ========================================  ===========  =====  =====  ======
+============  ============================================  ===========  =====  =====  ======
 
 Everything else is unknown (kind UNKNOWN), including CSR instructions, FENCE.I and all
 of the M, A, F, D and C extensions. A destination of x0 is no destination
@@ -285,8 +349,11 @@ immediate for JAL, zero otherwise.
 The shadow scoreboard
 =====================
 
-Entries hold pc, instr, destination (index and valid), kind and the wrong-path bit, in
-issue order. ``SB_SIZE`` slots are stored; an in-flight count (8 bits, saturating at
+Entries hold pc, instr, destination (index and valid), kind, the wrong-path bit and the
+*static target*, in issue order. The static target is computed once, at issue, from the
+issuing instruction: ``pc + dec_offset`` (sign-extended, modulo 2^XLEN) and a bit
+"``dec_offset`` is 4". A completing stored entry only compares them; a same-cycle insert
+that completes takes the values of the issue path directly. ``SB_SIZE`` slots are stored; an in-flight count (8 bits, saturating at
 255; an issue and a completion in one cycle leave it unchanged) counts stored and
 untracked instructions alike.
 
@@ -328,7 +395,7 @@ untracked instructions alike.
   is left, a completion is *untracked*. STATUS.RAW_PAUSED shows the mode live. These checks
   do not run on untracked completions and are listed so: RAW (paused for the whole mode),
   stale register write, orphan destination compare (a writeback with an untracked
-  completion is accepted), static target. An untracked completion without kill is taken as
+  completion is accepted), lost writeback (the destination is unknown), static target. An untracked completion without kill is taken as
   right-path: its retire record carries the expected PC and instr 0 (unknown) and the
   untracked flag, and a redirect from it is followed. Stale memory write is not checked
   while the oldest in-flight instruction is untracked.
@@ -339,7 +406,7 @@ untracked instructions alike.
 Violation classes
 =================
 
-The class vector is eight bits; bit 7 is spare and always zero.
+The class vector is eight bits, all used.
 
 ===  ===============  ======================================================  ==================
 bit  class            raised in an active capture cycle when                  pc / instr reported
@@ -348,17 +415,34 @@ bit  class            raised in an active capture cycle when                  pc
 1    STALE_REG        writeback with a completion of a stored wrong-path      completing entry
                       entry
 2    STALE_MEM        memory request with write while the oldest in-flight    oldest entry
-                      instruction is a stored wrong-path entry (a same-cycle
-                      insert counts as oldest when nothing else is in flight)
+                      instruction is a stored wrong-path entry (a
+                      same-cycle insert counts as oldest when nothing else
+                      is in flight)
 3    REDIRECT         see the redirect window below                           redirecting instr.
 4    PCSEQ            see the PC sequence below                               completing entry
-5    ORPHAN           writeback with no completion, with an underrun fire,    completing entry;
-                      or with a stored completing entry that has no           else expected PC
-                      destination or another one than ``tap_wb_rd``          and instr 0
+5    ORPHAN           register write with no completion, with an underrun     completing entry;
+                      fire, or with a stored completing entry that has no     else expected PC
+                      destination or another one than ``tap_wb_rd``           and instr 0
 6    OVERRUN          an overrun issue, or an underrun (sub-code UNDERRUN)    issuing instr.; for
                                                                               underrun expected
                                                                               PC and instr 0
+7    LOST_WB          a stored right-path entry with a destination            completing entry
+                      completes without kill, with no register write in
+                      that cycle
 ===  ===============  ======================================================  ==================
+
+"Completing entry" and "expected PC and instr 0" are one signal pair, ``ev_pc`` /
+``ev_instr`` of ``apron_retire``: the stored entry (or same-cycle insert) when the
+completion is tracked, else, for an untracked completion or a cycle without a completion
+(no fire, or an underrun fire), the expected PC and instr 0.
+
+Lost writeback. LOST_WB is the dual of ORPHAN: it is raised when ``comp_valid``,
+``comp_tracked``, not ``comp_wrong`` and ``comp_dst_valid`` (a destination other than x0),
+without kill, and ``reg_write`` is 0. A register write to another rd in that cycle is
+ORPHAN, not LOST_WB, so the two are never raised together; a writeback with rd = 0 is no
+register write, so it leaves the entry's write lost. A same-cycle insert that completes
+counts as stored. Untracked completions (destination unknown), killed completions and
+wrong-path completions are not checked.
 
 Stale register and stale memory writes are the two halves of the stale-epoch class.
 
@@ -391,7 +475,8 @@ checked.
 
 Priority. All classes raised in a cycle are reported together in the pulse vector, the
 sticky bits, the counters and the record. The capture and the violation record take the
-pc and instr of the lowest-numbered class raised in that cycle.
+pc and instr of the lowest-numbered class raised in that cycle (so LOST_WB, bit 7, comes
+last).
 
 Timing. Every class is raised in the capture cycle of the offending pins and is on
 ``violation_pulse`` in the next cycle: two cycles after the pins.
@@ -402,17 +487,29 @@ Violation capture, interrupt and trigger
 * MODE.CLASS_EN masks classes before anything else: a masked class is not pulsed, not
   captured, not counted, not sticky and not recorded. The untracked mode starts whatever
   the mask.
-* ``violation_pulse[6:0]`` is the masked class vector of the previous capture cycle.
+* ``violation_pulse[7:0]`` is the masked class vector of the previous capture cycle.
 * **First capture.** In the first cycle with an enabled violation while CAPTURE_VALID is 0,
-  the capture registers take the event cycle, the pc and instr by priority, the masked
-  class vector and the UNDERRUN sub-code, and CAPTURE_VALID is set. They hold until
+  the capture registers take the event cycle (``cycle_count`` in that cycle), the pc and
+  instr by priority, the masked class vector and the UNDERRUN sub-code, and CAPTURE_VALID
+  is set. They hold until
   CTRL.CLEAR_CAPTURE, which zeroes them; a violation in the cycle of that clear, while a
-  capture is still held, is not captured. That cycle is the *trigger*: ``trigger`` pulses in the next cycle,
-  IRQ_STATUS.VIOLATION is set, and the freeze count starts.
+  capture is still held, is not captured. That cycle is the *violation trigger*:
+  ``trigger`` pulses in the next cycle, IRQ_STATUS.VIOLATION is set, and it is a freeze
+  trigger (see "Arming").
+* **Cross-trigger.** A *cross-trigger* is an active capture cycle with ``cap_trig_in`` = 1
+  and MODE.TRIG_IN_EN = 1. It is a freeze trigger exactly as the violation trigger is (when
+  FREEZE_EN, and only if no freeze count is running: same POST_COUNT, FROZEN state, END
+  record with reason freeze and IRQ_STATUS.FROZEN), and it sets IRQ_STATUS.TRIG_IN whatever
+  FREEZE_EN is. It never writes the capture registers, never sets CAPTURE_VALID and never
+  pulses ``trigger``, which stays the violation trigger alone, so that two monitors wired
+  ``trigger`` to ``trig_in`` cannot echo a trigger back and forth. In inactive cycles (OFF,
+  WAIT_EMPTY other than the arming cycle, FROZEN) and with TRIG_IN_EN = 0, ``trig_in`` is
+  ignored completely.
 * **Sticky bits** (STICKY, write one to clear) and **per-class counters** (32 bits,
   saturating; cleared by CTRL.CLEAR_COUNTERS) take every enabled violation.
-* **Interrupt.** IRQ_STATUS bits VIOLATION (trigger), OVERFLOW (a record dropped) and FROZEN
-  (freeze) are set by their events and cleared by writing one. ``irq`` is a register
+* **Interrupt.** IRQ_STATUS bits VIOLATION (violation trigger), OVERFLOW (a record
+  dropped), FROZEN (freeze) and TRIG_IN (cross-trigger) are set by their events and
+  cleared by writing one; an event in the cycle of its clear keeps the bit set. ``irq`` is a register
   loaded with the OR of IRQ_STATUS and IRQ_ENABLE, so it rises one cycle after the status
   bit it reflects.
 
@@ -430,31 +527,36 @@ offset  name            access  reset         fields
 0x004   VERSION         RO      0x00010000    1.0.0
 0x008   PARAM           RO      parameters    the parameter word above
 0x010   CTRL            RW      0x00000001    [0] ENABLE; [1] CLEAR_CAPTURE (W1P);
-                                              [2] CLEAR_COUNTERS (W1P)
-0x014   MODE            RW      0x0000027F    [6:0] CLASS_EN; [8] TRACE_KILLED; [9] VIOL_RECORDS;
-                                              [10] FREEZE_EN; [15:12] PACKET_LOG2;
-                                              [31:16] POST_COUNT. Writable only while ENABLE = 0
+                                              [2] CLEAR_COUNTERS (W1P); [3] CLEAR_TS_STEP (W1P)
+0x014   MODE            RW      0x000002FF    [7:0] CLASS_EN; [8] TRACE_KILLED; [9] VIOL_RECORDS;
+                                              [10] FREEZE_EN; [11] TRIG_IN_EN;
+                                              [15:12] PACKET_LOG2; [31:16] POST_COUNT.
+                                              Writable only while ENABLE = 0
 0x018   STATUS          RO      --            [1:0] STATE; [2] RAW_PAUSED; [3] OVERRUN (sticky);
                                               [4] OVERFLOW (drops not yet reported by a marker);
-                                              [5] CAPTURE_VALID; [13:8] FIFO_LEVEL;
+                                              [5] CAPTURE_VALID; [6] TS_STEP (sticky);
+                                              [13:8] FIFO_LEVEL (0 .. FIFO_DEPTH + 1);
                                               [23:16] INFLIGHT
-0x020   IRQ_ENABLE      RW      0             [0] VIOLATION; [1] OVERFLOW; [2] FROZEN
+0x020   IRQ_ENABLE      RW      0             [0] VIOLATION; [1] OVERFLOW; [2] FROZEN;
+                                              [3] TRIG_IN
 0x024   IRQ_STATUS      W1C     0             as IRQ_ENABLE
 0x030   CAP_CYCLE_LO    RO      0             capture event cycle [31:0]
 0x034   CAP_CYCLE_HI    RO      0             [63:32] (snapshot)
 0x038   CAP_PC_LO       RO      0             capture pc [31:0]
 0x03C   CAP_PC_HI       RO      0             pc [63:32] at XLEN 64, else 0 (snapshot)
 0x040   CAP_INSTR       RO      0             capture instr
-0x044   CAP_CLASS       RO      0             [6:0] class vector; [8] UNDERRUN
-0x050   STICKY          W1C     0             [6:0] classes; [8] UNDERRUN
-0x060   CLASS_COUNT0-6  RO      0             0x060 + 4 x class: violations of that class
-0x080   CYCLE_LO / _HI  RO      0             cycle counter (0x084 high half, snapshot)
+0x044   CAP_CLASS       RO      0             [7:0] class vector; [8] UNDERRUN
+0x050   STICKY          W1C     0             [7:0] classes; [8] UNDERRUN
+0x060   CLASS_COUNT0-7  RO      0             0x060 + 4 x class: violations of that class
+                                              (CLASS_COUNT7, LOST_WB, at 0x07C)
+0x080   CYCLE_LO / _HI  RO      --            ``cycle_count`` (0x084 high half, snapshot)
 0x088   RETIRED_LO/_HI  RO      0             retire events (completions without kill, active)
 0x090   DROPPED_LO/_HI  RO      0             records dropped
 0x098   RECORDS_LO/_HI  RO      0             records written to the FIFO
 ======  ==============  ======  ============  ======================================================
 
-Capture registers reset to zero. CLEAR_COUNTERS clears CLASS_COUNT, RETIRED, DROPPED and
+Every MODE bit is writable (while ENABLE = 0). Bits of a register not named above read 0
+and ignore writes. Capture registers reset to zero. CLEAR_COUNTERS clears CLASS_COUNT, RETIRED, DROPPED and
 RECORDS, never CYCLE. An event in the same cycle as its clear is kept: a status or sticky
 bit stays set, and a counter reads 1.
 
@@ -480,18 +582,19 @@ half; a read of the high half returns the stored value (zero after reset).
 Trace records
 =============
 
-Every record is one beat of TDATA_WIDTH bits. The layout is the same at both widths:
+Every record is one beat of TDATA_WIDTH bits. The layout is the same at both widths
+(TDATA_WIDTH 128 and 256):
 
 ================================  ============================================
 bits                              field
 ================================  ============================================
 [3:0]                             TYPE
-[10:4]                            CLASS (masked class vector of the event cycle)
-[11]                              UNDERRUN
-[12]                              WB: a register write with this completion
-[13]                              REDIRECT (fire with redirect and without kill)
-[14]                              UNTRACKED
-[15]                              zero
+[11:4]                            CLASS (masked class vector of the event cycle,
+                                  eight bits, LOST_WB in [11])
+[12]                              UNDERRUN
+[13]                              WB: a register write with this completion
+[14]                              REDIRECT (fire with redirect and without kill)
+[15]                              UNTRACKED
 [31:16]                           DELTA: event cycles since the previous written
                                   record; DELTA_MAX = 65535
 [63:32]                           INSTR
@@ -505,6 +608,7 @@ TYPE   record       contents (fields not named are zero)
 =====  ===========  ===================================================================
 1      START        [7:4] fetch epoch on the tap in the arming cycle; [63:32] parameter
                     word; [127:64] absolute event cycle of the arming cycle
+                    (``cycle_count`` in it, see Timebase)
 2      RETIRE       a completion without kill: all header fields, INSTR, PC, WB DATA
 3      KILLED       a completion with kill, when MODE.TRACE_KILLED: as RETIRE
 4      VIOLATION    a cycle with an enabled violation and no RETIRE or KILLED record,
@@ -516,9 +620,12 @@ TYPE   record       contents (fields not named are zero)
                     written record
 7      END          [7:4] reason (1 disable, 2 freeze); [127:64] elapsed event cycles
                     since the last written record; always with tlast
+8      SOURCE       written only by the trace funnel (``apron_funnel``), never by the
+                    monitor; its fields are given in the trace funnel's specification
 =====  ===========  ===================================================================
 
-Type 0 is never written. Violations ride on the RETIRE or KILLED record of their cycle.
+START and END keep their 4-bit epoch or reason in [7:4] (the low half of the CLASS
+field). Type 0 and types 9 to 15 are never written. Violations ride on the RETIRE or KILLED record of their cycle.
 
 Record rules
 ------------
@@ -530,8 +637,9 @@ cycle *E* = *P* - 1 (the start record alone is written in the arming cycle itsel
 1. In an active event cycle the *cycle record* is, in order of choice: RETIRE; KILLED
    (if TRACE_KILLED); VIOLATION (if VIOL_RECORDS and the masked vector is nonzero);
    EXTENSION (if *elapsed* = DELTA_MAX and no drops are waiting). At most one.
-2. The FIFO has **room** in a cycle when its level is below FIFO_DEPTH, or when the
-   output register is empty or being read (``!tvalid || tready``).
+2. The FIFO has **room** in a cycle when its level at the start of the cycle is below
+   FIFO_DEPTH + 1. Room is decided from registers only: ``m_axis_tready`` reaches neither
+   this decision nor any record written.
 3. No drops waiting: a cycle record is written if there is room, with DELTA = *elapsed*;
    otherwise it is dropped, counted (DROPPED, IRQ OVERFLOW), and drops are now waiting.
 4. Drops waiting: in the first cycle with room the MARKER is written instead of that
@@ -564,22 +672,32 @@ tlast.
 FIFO and stream
 ---------------
 
-``apron_sync_fifo`` holds FIFO_DEPTH entries of TDATA_WIDTH + 1 bits (the record and
-its tlast) in ``apron_ram_1r1w``, the only storage array of the design (flops on
-sky130hd; the scoreboard's few slots are registers, since every slot is searched in
-parallel). Pointers and level reset; storage does not. A write while full is accepted
-only with a read in the same cycle. When the FIFO is empty and the output register loads
-in the same cycle, the record written passes straight to the output register and the
-level stays zero. FIFO_LEVEL in STATUS is this level (the output register not counted).
+``apron_sync_fifo`` holds FIFO_DEPTH + 1 entries of TDATA_WIDTH + 1 bits (the record
+and its tlast) in ``apron_ram_1r1w``, the only storage array of the design (flops on
+sky130hd by design, 33 x 257 bits at the largest configuration; the scoreboard's few
+slots are registers, since every slot is searched in parallel). Pointers and level
+reset; storage does not. Room and ``full`` come from the level register alone: room is
+level < FIFO_DEPTH + 1, ``full`` is level = FIFO_DEPTH + 1, and a full FIFO takes no write
+even in a cycle in which it is read. The extra entry pays for that: it is the slack that
+a room decided from the read side would otherwise give. When the FIFO is empty and the
+output register loads in the same cycle, the record written passes straight to the
+output register (write-through) and the level stays zero. FIFO_LEVEL in STATUS is this
+level, 0 .. FIFO_DEPTH + 1 (the output register not counted).
 
 ``apron_axis_master`` is a register slice: ``m_axis_tvalid``, ``m_axis_tdata`` and
 ``m_axis_tlast`` are registers; it loads when ``!tvalid || tready``; tvalid never waits
 for tready; the payload is stable while tvalid is high and tready low.
 
-Capacity: FIFO_DEPTH records plus the output register. With tready high the stream
-sustains one record every cycle, with the FIFO empty. A tready-low burst of FIFO_DEPTH
-cycles at one record a cycle fills the FIFO exactly and loses nothing; the record of
-the next cycle with tready still low is the first drop. Latency: a record of event
+Capacity: FIFO_DEPTH + 1 records plus the output register. With tready high the stream
+sustains one record every cycle, with the FIFO empty (write-through), and also after a
+burst has left records in the FIFO: the level then stays constant, one in and one out a
+cycle. From such a steady stream (FIFO empty, output register loaded), a tready-low
+burst of FIFO_DEPTH cycles at one record a cycle leaves the level at FIFO_DEPTH and loses
+nothing, and the record of the next cycle still finds room whatever tready does. A
+tready-low burst of FIFO_DEPTH + 1 cycles at one record a cycle fills the FIFO (level
+FIFO_DEPTH + 1) and loses nothing; the record of the next cycle is the first drop, with
+tready still low and equally with tready high in that cycle, since room is judged from
+the level at the start of the cycle. Latency: a record of event
 cycle *E* is written in *E* + 1 and is on the stream from *E* + 2 at the earliest; the
 start record of arming cycle *T* from *T* + 1.
 
@@ -588,110 +706,164 @@ Unit interfaces
 
 Port names are those of the instances in ``rtl/apron_trace.v``. All flags below are
 combinational in the capture cycle unless marked *reg*; every unit that holds state has
-``clk`` and ``rst_n``.
+``clk`` and ``rst_n``. Vectors of classes are eight bits, class 0 in bit 0; the interrupt
+vectors are four bits (VIOLATION, OVERFLOW, FROZEN, TRIG_IN from bit 0).
 
 Capture and arming
 ------------------
 
-``apron_tap_capture`` (XLEN, EPOCH_W): ``cap_<pin>`` is ``tap_<pin>`` delayed one cycle.
-Valid, fire, enable and pipe_empty bits reset to 0; pc, instr, data and epoch fields are
-not reset.
+``apron_tap_capture`` (XLEN, EPOCH_W): ``cap_<pin>`` is ``tap_<pin>`` delayed one cycle,
+and ``cap_trig_in`` is ``trig_in`` delayed one cycle. Valid, fire, enable and pipe_empty
+bits and ``cap_trig_in`` reset to 0; pc, instr, data and epoch fields are not reset.
+(``ts_value`` is sampled by ``apron_timebase``, see below.)
 
 ``apron_arm_ctrl``: inputs ``ctrl_enable``, ``mode_freeze_en``, ``mode_post_count[15:0]``,
-``cap_pipe_empty``, ``trace_start_ok``, ``trigger_now`` (the first enabled violation is
-captured in this cycle). Outputs ``arm_state`` (*reg*, the state code), ``check_active``
-(this capture cycle is active), ``arm_start`` (this is the arming cycle),
-``session_end`` (*reg*: high in the end cycle, the first inactive cycle after a session),
-``end_is_freeze`` (with session_end: the reason is freeze, else disable),
-``frozen_event`` (*reg*: high in the end cycle of a freeze).
+``cap_pipe_empty``, ``trace_start_ok``, ``freeze_trigger`` (a freeze trigger in this
+cycle, from ``apron_viol_capture``: the violation trigger or a cross-trigger). Outputs
+``arm_state`` (*reg*, the state code), ``check_active`` (this capture cycle is active),
+``arm_start`` (this is the arming cycle), ``session_end`` (*reg*: high in the end cycle,
+the first inactive cycle after a session), ``end_is_freeze`` (with session_end: the
+reason is freeze, else disable), ``frozen_event`` (*reg*: high in the end cycle of a
+freeze). The freeze count starts when ``check_active``, ``mode_freeze_en`` and
+``freeze_trigger`` are high and no count is running.
 
 Checking path
 -------------
 
-``apron_rv_decode`` (XLEN, NREGS), combinational on ``instr``: ``dec_known``,
-``dec_kind``, ``dec_rs1/_used``, ``dec_rs2/_used``, ``dec_rd/_used`` (rd_used is 0 for
-x0 and for unknown instructions; rs used bits are 0 for unknown instructions),
-``dec_offset[20:0]``.
+``apron_rv_decode`` (XLEN, NREGS), combinational on ``instr``, one instance, on
+``cap_decode_instr``: ``dec_known``, ``dec_kind``, ``dec_rs1/_used``, ``dec_rs2/_used``,
+``dec_rd/_used`` (rd_used is 0 for x0 and for unknown instructions; rs used bits are 0
+for unknown instructions), ``dec_offset[20:0]``.
 
 ``apron_scoreboard`` (XLEN, SB_SIZE, BYPASS, EPOCH_W). Inputs: ``check_active``, the
-capture-stage decode pins and the issue decoder's outputs, ``cap_exec_fire/_kill/_redirect``,
-``mon_epoch`` and ``mon_epoch_valid`` (the monitor epoch in force in this cycle, see
-``apron_epoch_check``).
+capture-stage decode pins (``cap_decode_fire/_pc/_instr/_epoch``) and the issue decoder's
+outputs (``dec_known``, ``dec_kind``, ``dec_rs1/_used``, ``dec_rs2/_used``,
+``dec_rd/_used``, ``dec_offset``), ``cap_exec_fire/_kill/_redirect``, ``mon_epoch`` and
+``mon_epoch_valid`` (the monitor epoch in force in this cycle, see ``apron_epoch_check``).
 Outputs, all for the current capture cycle:
 
-======================  ===========================================================
-signal                  meaning
-======================  ===========================================================
-``comp_valid``          an active fire applies to an in-flight instruction (stored,
-                        same-cycle insert, or untracked); 0 for an underrun
-``comp_tracked``        with comp_valid: it is a stored entry (or the same-cycle insert)
-``comp_pc/_instr``      that entry's pc and instr (don't care when not tracked)
-``comp_kind``           its decoded kind
-``comp_dst/_dst_valid`` its destination
-``comp_wrong``          its wrong-path bit (0 when untracked)
-``old_valid``           the oldest in-flight instruction is a stored entry or a
-                        same-cycle insert with nothing else in flight (not untracked)
-``old_pc/_instr/_wrong`` that entry
-``rp_redirect``         right-path redirect in this cycle
-``raw_flag``            RAW
-``overrun_flag``        overrun issue
-``underrun_flag``       underrun fire
-``untracked_mode``      *reg*: the untracked mode is on (RAW paused)
-``inflight_count``      *reg*: in-flight count, saturating at 255
-======================  ===========================================================
+========================  ===========================================================
+signal                    meaning
+========================  ===========================================================
+``comp_valid``            an active fire applies to an in-flight instruction (stored,
+                          same-cycle insert, or untracked); 0 for an underrun
+``comp_tracked``          with comp_valid: it is a stored entry (or the same-cycle insert)
+``comp_pc/_instr``        that entry's pc and instr (don't care when not tracked)
+``comp_kind``             its decoded kind
+``comp_dst/_dst_valid``   its destination
+``comp_wrong``            its wrong-path bit (0 when untracked)
+``comp_static_target``    its static target, ``pc + dec_offset`` computed at issue
+                          (XLEN bits; for a same-cycle insert the issue-path sum; don't
+                          care when not tracked)
+``comp_offset_is_4``      its ``dec_offset`` was 4 (don't care when not tracked)
+``old_valid``             the oldest in-flight instruction is a stored entry or a
+                          same-cycle insert with nothing else in flight (not untracked)
+``old_pc/_instr/_wrong``  that entry
+``rp_redirect``           right-path redirect in this cycle
+``raw_flag``              RAW
+``overrun_flag``          overrun issue
+``underrun_flag``         underrun fire
+``untracked_mode``        *reg*: the untracked mode is on (RAW paused)
+``inflight_count``        *reg*: in-flight count, saturating at 255
+========================  ===========================================================
 
-``apron_epoch_check`` (EPOCH_W): holds the monitor epoch register and its valid bit
+``apron_epoch_check`` (EPOCH_W): inputs ``check_active``, ``cap_decode_fire``,
+``cap_decode_epoch``, ``rp_redirect``, ``cap_exec_fire``, ``comp_tracked``, ``comp_wrong``,
+``reg_write`` (from ``apron_retire``), ``cap_dmem_valid``, ``cap_dmem_write``,
+``old_valid``, ``old_wrong``. It holds the monitor epoch register and its valid bit
 (cleared in inactive cycles, set by the first active issue, advanced by ``rp_redirect``;
 when the first issue also redirects, the epoch becomes its decode epoch + 1).
 ``mon_epoch_valid`` is the valid register; ``mon_epoch`` is the epoch in force in this
 cycle: the register when valid, else the issuing instruction's decode epoch (so the
 first issue compares equal, and a redirect window opened by it expects decode epoch + 1).
-Flags ``stale_reg_flag`` and ``stale_mem_flag``.
+Flags ``stale_reg_flag`` (active, ``reg_write``, fire, ``comp_tracked`` and
+``comp_wrong``) and ``stale_mem_flag``.
 
 ``apron_redirect_check`` (XLEN, EPOCH_W, REDIRECT_LAT): the window and the expected PC.
-``head_offset`` comes from the second decoder on ``comp_instr``. Outputs
-``redirect_miss_flag`` with ``miss_pc/_instr`` (the redirecting instruction; for an
-untracked one, the expected PC at its completion and 0), ``pcseq_flag``,
-``expected_pc`` (*reg*, zero until set) and ``expected_pc_valid`` (*reg*).
+Inputs ``check_active``, ``cap_fetch_valid/_pc/_epoch``, ``mon_epoch``, ``rp_redirect``,
+``cap_exec_fire/_kill/_redirect/_target``, ``comp_valid``, ``comp_tracked``,
+``comp_wrong``, ``comp_pc``, ``comp_kind``, ``comp_static_target``, ``comp_offset_is_4``
+(PCSEQ rules (d) and (e) compare these, with no adder of their own), and ``ev_pc`` /
+``ev_instr`` from ``apron_retire`` (the redirecting instruction as reported). Outputs
+``redirect_miss_flag`` with ``miss_pc/_instr`` (the redirecting instruction, ``ev_pc`` /
+``ev_instr`` of its redirect cycle; the open window's when both windows fail),
+``pcseq_flag``, ``expected_pc`` (*reg*, zero until set) and ``expected_pc_valid`` (*reg*).
 
-``apron_retire`` (XLEN), combinational: ``orphan_flag``; the retire event ``ev_valid``
-(active and comp_valid), ``ev_killed`` (kill pin), ``ev_pc/_instr`` (entry, or expected
-PC and 0 when untracked), ``ev_wb`` (a register write in this cycle, rd not 0),
-``ev_wb_data``, ``ev_redirect`` (redirect and not kill), ``ev_untracked``; and
-``retire_inc`` (ev_valid and not killed).
+``apron_retire`` (XLEN), combinational. Inputs ``check_active``,
+``cap_exec_fire/_kill/_redirect``, ``cap_wb_en/_rd/_data``, ``comp_valid``,
+``comp_tracked``, ``comp_wrong``, ``comp_pc``, ``comp_instr``, ``comp_dst``,
+``comp_dst_valid``, ``expected_pc``. Outputs:
 
-``apron_viol_capture`` (XLEN): takes the seven class flags and ``underrun_flag``, the
-offender candidates (issuing, completing, oldest, redirecting instruction and the
-expected PC) and ``cycle_count``. Outputs ``violation_pulse[7:0]`` (*reg*),
-``cycle_class[6:0]`` (the masked, active vector of this cycle), ``cycle_underrun``,
-``cycle_pc/_instr`` (offender by priority), ``trigger_now``, ``trigger`` (*reg*), the
-capture registers, ``sticky_classes``/``sticky_underrun``, ``class_counts`` (seven 32-bit
-counters, class 0 in the low bits), ``irq_status`` and ``irq`` (*reg*). Write-one-to-clear
-strobes (``sticky_clear``, ``sticky_underrun_clear``, ``irq_clear``) and the CTRL strobes
-are one-cycle pulses from ``apron_csr_regs``; an event in the same cycle as its clear
-wins (the bit stays set).
+==================  ================================================================
+signal              meaning
+==================  ================================================================
+``reg_write``       ``cap_wb_en`` and ``cap_wb_rd`` not 0 (not gated by the active
+                    cycle); the one register-write test of the design
+``orphan_flag``     ORPHAN
+``lost_wb_flag``    LOST_WB: active, ``comp_valid``, ``comp_tracked``, not
+                    ``comp_wrong``, ``comp_dst_valid``, no kill, not ``reg_write``
+``ev_valid``        active and ``comp_valid``
+``ev_killed``       the kill pin
+``ev_pc/_instr``    ``comp_pc`` / ``comp_instr`` when ``comp_tracked``, else
+                    ``expected_pc`` and 0 (untracked completion, or no completion)
+``ev_wb``           ``reg_write``
+``ev_wb_data``      ``cap_wb_data`` with ``reg_write``, else 0
+``ev_redirect``     redirect and not kill
+``ev_untracked``    ``comp_valid`` and not ``comp_tracked``
+``retire_inc``      ``ev_valid`` and not killed
+==================  ================================================================
+
+``apron_viol_capture`` (XLEN). Inputs: ``check_active``; the eight class flags
+``raw_flag``, ``stale_reg_flag``, ``stale_mem_flag``, ``redirect_miss_flag``,
+``pcseq_flag``, ``orphan_flag``, ``overrun_flag``, ``lost_wb_flag``, and
+``underrun_flag``; the offender candidates ``issue_pc/_instr`` (the capture-stage decode
+pins), ``ev_pc/_instr``, ``old_pc/_instr`` and ``miss_pc/_instr``; ``cycle_count``;
+``mode_class_en[7:0]``, ``mode_trig_in_en``, ``cap_trig_in``; the strobes
+``ctrl_clear_capture``, ``ctrl_clear_counters``, ``sticky_clear[7:0]``,
+``sticky_underrun_clear``, ``irq_clear[3:0]``; ``irq_enable[3:0]``, ``drop_event``,
+``frozen_event``. Offender by class: RAW the issue pair; STALE_REG, PCSEQ, ORPHAN and
+LOST_WB the ``ev`` pair; STALE_MEM the ``old`` pair; REDIRECT the ``miss`` pair; OVERRUN
+the ``ev`` pair for an underrun, else the issue pair. Outputs ``violation_pulse[7:0]``
+(*reg*), ``cycle_class[7:0]`` (the masked, active vector of this cycle),
+``cycle_underrun``, ``cycle_pc/_instr`` (offender by priority), ``freeze_trigger``
+(violation trigger or cross-trigger in this cycle), ``trigger`` (*reg*, the violation
+trigger only), the capture registers ``cap_valid``, ``cap_cycle[63:0]``, ``cap_pc``,
+``cap_instr``, ``cap_class[7:0]``, ``cap_underrun``, ``sticky_classes[7:0]`` /
+``sticky_underrun``, ``class_counts[255:0]`` (eight 32-bit counters, class 0 in the low
+bits), ``irq_status[3:0]`` and ``irq`` (*reg*). Write-one-to-clear strobes and the CTRL
+strobes are one-cycle pulses from ``apron_csr_regs``; an event in the same cycle as its
+clear wins (the bit stays set).
 
 Trace path
 ----------
 
-``apron_timebase``: ``cycle_count`` (*reg*, 0 in the first cycle after reset, +1 each
-cycle); ``elapsed`` (*reg*, the packer-stage elapsed count: next value 0 after
-``start_write``, 1 after ``pack_write``, else +1); ``delta_sat`` (elapsed equals
-DELTA_MAX).
+``apron_timebase`` (EXT_TIMEBASE): inputs ``ts_value[63:0]`` (unused with
+EXT_TIMEBASE = 0), ``ts_step_clear`` (the CTRL.CLEAR_TS_STEP pulse), ``start_write``,
+``pack_write``. Outputs ``cycle_count`` (*reg*, see Timebase: the counter, or the sample
+``cap_ts_value``); ``elapsed`` (*reg*, the packer-stage elapsed count: next value 0 after
+``start_write``, 1 after ``pack_write``, else +1, at both EXT_TIMEBASE settings);
+``delta_sat`` (elapsed equals DELTA_MAX); ``ts_step_err`` (*reg*, TS_STEP, always 0 with
+EXT_TIMEBASE = 0).
 
 ``apron_packer`` (XLEN, TDATA_WIDTH, EPOCH_W): registers the capture-stage event
-(``check_active``, ``ev_*``, ``cycle_class``, ``cycle_underrun``, ``cycle_pc/_instr``,
-``session_end``, ``end_is_freeze``) and applies the record rules. ``arm_start`` with
-``cycle_count``, ``cap_fetch_epoch`` and ``param_word`` makes the start record in the
-same cycle. Outputs ``fifo_wr_en``, ``fifo_wr_data``, ``fifo_wr_last``, ``start_write``
+(``check_active``, ``ev_*``, ``cycle_class[7:0]``, ``cycle_underrun``,
+``cycle_pc/_instr``, ``session_end``, ``end_is_freeze``) and applies the record rules.
+``arm_start`` with ``cycle_count``, ``cap_fetch_epoch`` and ``param_word`` makes the start
+record in the same cycle. ``fifo_wr_room`` and ``fifo_full`` come from the FIFO's level
+register. Outputs ``fifo_wr_en``, ``fifo_wr_data``, ``fifo_wr_last``, ``start_write``
 (the start record is written this cycle), ``pack_write`` (a packer-stage record is
 written), ``drop_event`` (a record dropped this cycle), ``drops_pending`` (*reg*),
 ``trace_start_ok`` (nothing waiting, no end record in the stage register, and
-``fifo_full`` low).
+``fifo_full`` low). No output depends on ``m_axis_tready``.
 
-``apron_sync_fifo`` (WIDTH, DEPTH): ``wr_room`` = not full or ``rd_ready``; ``rd_valid``
-= not empty or ``wr_en`` (write-through); a read takes place when ``rd_valid`` and
-``rd_ready``; ``full`` (level = DEPTH) and ``level[5:0]``, both from registers. A write without room is a protocol error (bound checker).
+``apron_sync_fifo`` (WIDTH, DEPTH 2 .. 63; the top instantiates DEPTH = FIFO_DEPTH + 1):
+DEPTH entries. ``wr_room`` = level < DEPTH and ``full`` = (level = DEPTH), both from the
+level register only (neither depends on ``rd_ready`` or ``wr_en``); ``level[5:0]``
+(*reg*); ``rd_valid`` = not empty or ``wr_en`` (write-through); ``rd_data`` is the oldest
+entry, or ``wr_data`` when empty; a read takes place when ``rd_valid`` and ``rd_ready``. A
+write when empty with ``rd_ready`` passes straight through and is not stored; any other
+write with room is stored. A write without room is a protocol error (bound checker) and
+is not stored.
 
 ``apron_ram_1r1w`` (WIDTH, DEPTH, ADDR_W): ``wr_en``, ``wr_addr``, ``wr_data``,
 ``rd_addr``, ``rd_data`` (combinational read of the addressed word).
@@ -708,9 +880,17 @@ Bus side
 ``reg_rd_en`` with ``reg_rd_addr`` in the AR handshake cycle, ``reg_rd_data`` and
 ``reg_rd_err`` answered combinationally.
 
-``apron_csr_regs`` (XLEN, PARAM_WORD): the register map; outputs the CTRL and MODE fields
-and the clear strobes; keeps the RETIRED, DROPPED and RECORDS counters from
-``retire_inc``, ``drop_inc`` and ``record_inc``, and the snapshots.
+``apron_csr_regs`` (XLEN, PARAM_WORD): the register map. Outputs ``ctrl_enable``, the
+CTRL strobes ``ctrl_clear_capture``, ``ctrl_clear_counters``, ``ctrl_clear_ts_step``; the
+MODE fields ``mode_class_en[7:0]``, ``mode_trace_killed``, ``mode_viol_records``,
+``mode_freeze_en``, ``mode_trig_in_en``, ``mode_packet_log2[3:0]``,
+``mode_post_count[15:0]``; ``irq_enable[3:0]``, ``irq_clear[3:0]``, ``sticky_clear[7:0]``,
+``sticky_underrun_clear``. Inputs for reads: ``arm_state``, ``untracked_mode``,
+``drops_pending``, ``fifo_level[5:0]``, ``inflight_count``, ``ts_step_err``, the capture
+registers (``cap_class[7:0]``), ``sticky_classes[7:0]``, ``sticky_underrun``,
+``class_counts[255:0]``, ``irq_status[3:0]``, ``cycle_count``. It keeps the RETIRED,
+DROPPED and RECORDS counters from ``retire_inc``, ``drop_inc`` and ``record_inc``, and the
+snapshots.
 
 Verification
 ============

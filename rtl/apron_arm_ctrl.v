@@ -10,7 +10,7 @@ module apron_arm_ctrl (
     input  wire [              15:0] mode_post_count,
     input  wire                      cap_pipe_empty,
     input  wire                      trace_start_ok,
-    input  wire                      trigger_now,
+    input  wire                      freeze_trigger,
     output wire [`APRON_STATE_W-1:0] arm_state,
     output wire                      check_active,
     output wire                      arm_start,
@@ -50,9 +50,9 @@ module apron_arm_ctrl (
   assign arming_cycle = in_wait_empty && ctrl_enable && cap_pipe_empty && trace_start_ok;
   assign active_cycle = in_armed || arming_cycle;
 
-  // The first trigger of a session starts the count; a later one (after a capture clear)
-  // does not move the freeze point.
-  assign freeze_start = active_cycle && mode_freeze_en && trigger_now && !freeze_pending_reg;
+  // The first freeze trigger of a session (violation trigger or cross-trigger) starts the
+  // count; a later one does not move the freeze point.
+  assign freeze_start = active_cycle && mode_freeze_en && freeze_trigger && !freeze_pending_reg;
   // This active cycle is the last one of the session by the freeze rule.
   assign last_active   = (freeze_start && (mode_post_count == POST_ZERO))
                       || (active_cycle && freeze_pending_reg && (post_left_reg == POST_ONE));

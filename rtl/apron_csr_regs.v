@@ -1,5 +1,6 @@
 // apron-trace register map: CTRL, MODE with its lock, interrupt enable and status, capture,
-// sticky bits, class counters, 64-bit counters with snapshots, and the SLVERR decode.
+// sticky bits, class counters, 64-bit counters with snapshots, and the SLVERR decode. STATUS,
+// CAP_CLASS and STICKY are built from the field positions of apron_defs.vh.
 `include "apron_defs.vh"
 
 module apron_csr_regs #(
@@ -26,10 +27,12 @@ module apron_csr_regs #(
     output wire                             ctrl_enable,
     output wire                             ctrl_clear_capture,
     output wire                             ctrl_clear_counters,
+    output wire                             ctrl_clear_ts_step,
     output wire [   `APRON_NUM_CLASSES-1:0] mode_class_en,
     output wire                             mode_trace_killed,
     output wire                             mode_viol_records,
     output wire                             mode_freeze_en,
+    output wire                             mode_trig_in_en,
     output wire [                      3:0] mode_packet_log2,
     output wire [                     15:0] mode_post_count,
     output wire [         `APRON_IRQ_W-1:0] irq_enable,
@@ -41,6 +44,7 @@ module apron_csr_regs #(
     input  wire                             drops_pending,
     input  wire [                      5:0] fifo_level,
     input  wire [    `APRON_INFLIGHT_W-1:0] inflight_count,
+    input  wire                             ts_step_err,
     input  wire                             cap_valid,
     input  wire [                     63:0] cap_cycle,
     input  wire [                 XLEN-1:0] cap_pc,
@@ -58,7 +62,8 @@ module apron_csr_regs #(
 );
 
   localparam integer COUNT_W = 32;
-  localparam [31:0] MODE_WRITE_MASK = 32'hFFFF_F77F;  // CLASS_EN, flags, PACKET_LOG2, POST_COUNT
+  // Every MODE bit is a field: CLASS_EN, the four flags, PACKET_LOG2 and POST_COUNT.
+  localparam [31:0] MODE_WRITE_MASK = 32'hFFFF_FFFF;
   localparam [63:0] COUNTER_ONE = 64'd1;
   localparam [31:0] CTRL_RESET = `APRON_CTRL_RESET;
   localparam [11:0] REG_CLASS_COUNT1 = `APRON_REG_CLASS_COUNT0 + 12'h004;
@@ -67,6 +72,7 @@ module apron_csr_regs #(
   localparam [11:0] REG_CLASS_COUNT4 = `APRON_REG_CLASS_COUNT0 + 12'h010;
   localparam [11:0] REG_CLASS_COUNT5 = `APRON_REG_CLASS_COUNT0 + 12'h014;
   localparam [11:0] REG_CLASS_COUNT6 = `APRON_REG_CLASS_COUNT0 + 12'h018;
+  localparam [11:0] REG_CLASS_COUNT7 = `APRON_REG_CLASS_COUNT7;
 
   // ---------------------------------------------------------------- addresses
   // addr[1:0] is ignored: every register is a whole 32-bit word.
@@ -140,19 +146,18 @@ module apron_csr_regs #(
 
   // Strobes and clears act in the write cycle, so their effect is in force from the first
   // cycle BVALID is high, like a stored field. Their fields all sit in the two low bytes.
-  localparam integer STROBE_BITS = `APRON_STICKY_UNDERRUN + 1;
-  // Bit 7 is the spare class bit of STICKY: reserved, so writing it clears nothing.
-  /* verilator lint_off UNUSEDSIGNAL */
+  localparam integer STROBE_BITS = `APRON_CLASSREG_UNDERRUN + 1;
   wire [STROBE_BITS-1:0] wr_bits;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign wr_bits = reg_wr_data[STROBE_BITS-1:0] & byte_mask[STROBE_BITS-1:0];
 
   assign ctrl_clear_capture = wr_ctrl && wr_bits[`APRON_CTRL_CLEAR_CAPTURE];
   assign ctrl_clear_counters = wr_ctrl && wr_bits[`APRON_CTRL_CLEAR_COUNTERS];
+  assign ctrl_clear_ts_step = wr_ctrl && wr_bits[`APRON_CTRL_CLEAR_TS_STEP];
   assign irq_clear = {`APRON_IRQ_W{wr_irq_status}} & wr_bits[`APRON_IRQ_W-1:0];
-  assign sticky_clear = {`APRON_NUM_CLASSES{wr_sticky}} & wr_bits[`APRON_NUM_CLASSES-1:0];
-  assign sticky_underrun_clear = wr_sticky && wr_bits[`APRON_STICKY_UNDERRUN];
+  assign sticky_clear = {`APRON_NUM_CLASSES{wr_sticky}}
+      & wr_bits[`APRON_CLASSREG_CLASS_LSB+:`APRON_NUM_CLASSES];
+  assign sticky_underrun_clear = wr_sticky && wr_bits[`APRON_CLASSREG_UNDERRUN];
 
   always @* begin
     ctrl_enable_next = ctrl_enable_reg;
@@ -171,12 +176,13 @@ module apron_csr_regs #(
   end
 
   assign ctrl_enable = ctrl_enable_reg;
-  assign mode_class_en = mode_reg[`APRON_NUM_CLASSES-1:0];
+  assign mode_class_en = mode_reg[`APRON_MODE_CLASS_EN_LSB+:`APRON_NUM_CLASSES];
   assign mode_trace_killed = mode_reg[`APRON_MODE_TRACE_KILLED];
   assign mode_viol_records = mode_reg[`APRON_MODE_VIOL_RECORDS];
   assign mode_freeze_en = mode_reg[`APRON_MODE_FREEZE_EN];
-  assign mode_packet_log2 = mode_reg[`APRON_MODE_PACKET_LSB+:4];
-  assign mode_post_count = mode_reg[`APRON_MODE_POST_LSB+:16];
+  assign mode_trig_in_en = mode_reg[`APRON_MODE_TRIG_IN_EN];
+  assign mode_packet_log2 = mode_reg[`APRON_MODE_PACKET_LSB+:`APRON_MODE_PACKET_W];
+  assign mode_post_count = mode_reg[`APRON_MODE_POST_LSB+:`APRON_MODE_POST_W];
   assign irq_enable = irq_enable_reg;
 
   // ---------------------------------------------------------------- 64-bit counters
@@ -235,20 +241,30 @@ module apron_csr_regs #(
   end
 
   // ---------------------------------------------------------------- read decode
-  wire [31:0] status_word;
+  // Bits not named by a field read 0.
+  reg [31:0] status_word;
+  reg [31:0] cap_class_word;
+  reg [31:0] sticky_word;
 
-  assign status_word = {
-    8'd0,
-    inflight_count,
-    2'd0,
-    fifo_level,
-    2'd0,
-    cap_valid,
-    drops_pending,
-    sticky_classes[`APRON_CLASS_OVERRUN],
-    untracked_mode,
-    arm_state
-  };
+  always @* begin
+    status_word = 32'd0;
+    status_word[`APRON_STATUS_STATE_LSB+:`APRON_STATE_W] = arm_state;
+    status_word[`APRON_STATUS_RAW_PAUSED] = untracked_mode;
+    status_word[`APRON_STATUS_OVERRUN] = sticky_classes[`APRON_CLASS_OVERRUN];
+    status_word[`APRON_STATUS_OVERFLOW] = drops_pending;
+    status_word[`APRON_STATUS_CAPTURE_VALID] = cap_valid;
+    status_word[`APRON_STATUS_TS_STEP] = ts_step_err;
+    status_word[`APRON_STATUS_LEVEL_LSB+:`APRON_STATUS_LEVEL_W] = fifo_level;
+    status_word[`APRON_STATUS_INFLIGHT_LSB+:`APRON_INFLIGHT_W] = inflight_count;
+
+    cap_class_word = 32'd0;
+    cap_class_word[`APRON_CLASSREG_CLASS_LSB+:`APRON_NUM_CLASSES] = cap_class;
+    cap_class_word[`APRON_CLASSREG_UNDERRUN] = cap_underrun;
+
+    sticky_word = 32'd0;
+    sticky_word[`APRON_CLASSREG_CLASS_LSB+:`APRON_NUM_CLASSES] = sticky_classes;
+    sticky_word[`APRON_CLASSREG_UNDERRUN] = sticky_underrun;
+  end
 
   reg rd_unmapped;
 
@@ -270,8 +286,8 @@ module apron_csr_regs #(
       `APRON_REG_CAP_PC_LO:    reg_rd_data = cap_pc_lo;
       `APRON_REG_CAP_PC_HI:    reg_rd_data = snap_cap_pc_reg;
       `APRON_REG_CAP_INSTR:    reg_rd_data = cap_instr;
-      `APRON_REG_CAP_CLASS:    reg_rd_data = {23'd0, cap_underrun, 1'b0, cap_class};
-      `APRON_REG_STICKY:       reg_rd_data = {23'd0, sticky_underrun, 1'b0, sticky_classes};
+      `APRON_REG_CAP_CLASS:    reg_rd_data = cap_class_word;
+      `APRON_REG_STICKY:       reg_rd_data = sticky_word;
       `APRON_REG_CLASS_COUNT0: reg_rd_data = class_counts[0*COUNT_W+:COUNT_W];
       REG_CLASS_COUNT1:        reg_rd_data = class_counts[1*COUNT_W+:COUNT_W];
       REG_CLASS_COUNT2:        reg_rd_data = class_counts[2*COUNT_W+:COUNT_W];
@@ -279,6 +295,7 @@ module apron_csr_regs #(
       REG_CLASS_COUNT4:        reg_rd_data = class_counts[4*COUNT_W+:COUNT_W];
       REG_CLASS_COUNT5:        reg_rd_data = class_counts[5*COUNT_W+:COUNT_W];
       REG_CLASS_COUNT6:        reg_rd_data = class_counts[6*COUNT_W+:COUNT_W];
+      REG_CLASS_COUNT7:        reg_rd_data = class_counts[7*COUNT_W+:COUNT_W];
       `APRON_REG_CYCLE_LO:     reg_rd_data = cycle_count[31:0];
       `APRON_REG_CYCLE_HI:     reg_rd_data = snap_cycle_reg;
       `APRON_REG_RETIRED_LO:   reg_rd_data = retired_reg[31:0];

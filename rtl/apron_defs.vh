@@ -3,9 +3,9 @@
 `ifndef APRON_DEFS_VH
 `define APRON_DEFS_VH
 
-// Violation class vector bit positions (eight bits, bit 7 spare)
+// Violation class vector bit positions (eight bits, all used)
 `define APRON_CLASS_W          8
-`define APRON_NUM_CLASSES      7
+`define APRON_NUM_CLASSES      8
 `define APRON_CLASS_RAW        0
 `define APRON_CLASS_STALE_REG  1
 `define APRON_CLASS_STALE_MEM  2
@@ -13,6 +13,7 @@
 `define APRON_CLASS_PCSEQ      4
 `define APRON_CLASS_ORPHAN     5
 `define APRON_CLASS_OVERRUN    6
+`define APRON_CLASS_LOST_WB    7
 
 // Decoded instruction kinds
 `define APRON_KIND_W           3
@@ -61,12 +62,14 @@
 `define APRON_REC_EXTENSION    4'd5
 `define APRON_REC_MARKER       4'd6
 `define APRON_REC_END          4'd7
+// Written only by the trace funnel, never by the monitor
+`define APRON_REC_SOURCE       4'd8
 `define APRON_HDR_TYPE_LSB     0
 `define APRON_HDR_CLASS_LSB    4
-`define APRON_HDR_UNDERRUN     11
-`define APRON_HDR_WB           12
-`define APRON_HDR_REDIRECT     13
-`define APRON_HDR_UNTRACKED    14
+`define APRON_HDR_UNDERRUN     12
+`define APRON_HDR_WB           13
+`define APRON_HDR_REDIRECT     14
+`define APRON_HDR_UNTRACKED    15
 `define APRON_HDR_DELTA_LSB    16
 `define APRON_DELTA_W          16
 `define APRON_DELTA_MAX        16'hFFFF
@@ -97,6 +100,7 @@
 `define APRON_REG_CAP_CLASS    12'h044
 `define APRON_REG_STICKY       12'h050
 `define APRON_REG_CLASS_COUNT0 12'h060
+`define APRON_REG_CLASS_COUNT7 12'h07C
 `define APRON_REG_CYCLE_LO     12'h080
 `define APRON_REG_CYCLE_HI     12'h084
 `define APRON_REG_RETIRED_LO   12'h088
@@ -109,22 +113,59 @@
 `define APRON_ID_VALUE         32'h41505254
 `define APRON_VERSION_VALUE    32'h00010000
 `define APRON_CTRL_RESET       32'h00000001
-`define APRON_MODE_RESET       32'h0000027F
+`define APRON_MODE_RESET       32'h000002FF
 
 // Register fields
 `define APRON_CTRL_ENABLE          0
 `define APRON_CTRL_CLEAR_CAPTURE   1
 `define APRON_CTRL_CLEAR_COUNTERS  2
+`define APRON_CTRL_CLEAR_TS_STEP   3
+`define APRON_MODE_CLASS_EN_LSB    0
 `define APRON_MODE_TRACE_KILLED    8
 `define APRON_MODE_VIOL_RECORDS    9
 `define APRON_MODE_FREEZE_EN       10
+`define APRON_MODE_TRIG_IN_EN      11
 `define APRON_MODE_PACKET_LSB      12
+`define APRON_MODE_PACKET_W        4
 `define APRON_MODE_POST_LSB        16
-`define APRON_IRQ_W                3
+`define APRON_MODE_POST_W          16
+`define APRON_IRQ_W                4
 `define APRON_IRQ_VIOLATION        0
 `define APRON_IRQ_OVERFLOW         1
 `define APRON_IRQ_FROZEN           2
-`define APRON_STICKY_UNDERRUN      8
+`define APRON_IRQ_TRIG_IN          3
+
+// STATUS fields
+`define APRON_STATUS_STATE_LSB     0
+`define APRON_STATUS_RAW_PAUSED    2
+`define APRON_STATUS_OVERRUN       3
+`define APRON_STATUS_OVERFLOW      4
+`define APRON_STATUS_CAPTURE_VALID 5
+`define APRON_STATUS_TS_STEP       6
+`define APRON_STATUS_LEVEL_LSB     8
+`define APRON_STATUS_LEVEL_W       6
+`define APRON_STATUS_INFLIGHT_LSB  16
+
+// CAP_CLASS and STICKY share one layout: the class vector, then the UNDERRUN sub-code
+`define APRON_CLASSREG_CLASS_LSB   0
+`define APRON_CLASSREG_UNDERRUN    8
+`define APRON_STICKY_UNDERRUN      `APRON_CLASSREG_UNDERRUN
+
+// PARAM word fields
+`define APRON_PARAM_XLEN64         0
+`define APRON_PARAM_NREGS16        1
+`define APRON_PARAM_SB_SIZE_LSB    2
+`define APRON_PARAM_SB_SIZE_W      4
+`define APRON_PARAM_EPOCH_W_LSB    6
+`define APRON_PARAM_EPOCH_W_W      3
+`define APRON_PARAM_BYPASS_LSB     9
+`define APRON_PARAM_BYPASS_W       2
+`define APRON_PARAM_LAT_LSB        11
+`define APRON_PARAM_LAT_W          2
+`define APRON_PARAM_TDATA256       13
+`define APRON_PARAM_DEPTH_LSB      14
+`define APRON_PARAM_DEPTH_W        6
+`define APRON_PARAM_EXT_TIMEBASE   20
 
 // AXI responses
 `define APRON_RESP_OKAY        2'b00

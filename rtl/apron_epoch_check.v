@@ -14,8 +14,7 @@ module apron_epoch_check #(
     input  wire               cap_exec_fire,
     input  wire               comp_tracked,
     input  wire               comp_wrong,
-    input  wire               cap_wb_en,
-    input  wire [        4:0] cap_wb_rd,
+    input  wire               reg_write,
     input  wire               cap_dmem_valid,
     input  wire               cap_dmem_write,
     input  wire               old_valid,
@@ -67,9 +66,8 @@ module apron_epoch_check #(
   assign mon_epoch = epoch_base;
   assign mon_epoch_valid = epoch_valid_reg;
 
-  // A writeback to x0 is no register write; an untracked completion is not checked.
-  assign stale_reg_flag  = check_active && cap_wb_en && (cap_wb_rd != `APRON_REG_X0) && cap_exec_fire
-                        && comp_tracked && comp_wrong;
+  // reg_write (from the retire unit) excludes x0; an untracked completion is not checked.
+  assign stale_reg_flag = check_active && reg_write && cap_exec_fire && comp_tracked && comp_wrong;
   // A same-cycle insert is the oldest only when nothing else is in flight (old_valid says so).
   assign stale_mem_flag  = check_active && cap_dmem_valid && cap_dmem_write && old_valid
                         && old_wrong;

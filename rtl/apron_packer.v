@@ -8,42 +8,42 @@ module apron_packer #(
     parameter integer TDATA_WIDTH = 128,
     parameter integer EPOCH_W     = 1
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   check_active,
-    input  wire                   arm_start,
-    input  wire                   session_end,
-    input  wire                   end_is_freeze,
-    input  wire [           63:0] cycle_count,
-    input  wire [    EPOCH_W-1:0] cap_fetch_epoch,
-    input  wire [           31:0] param_word,
-    input  wire                   ev_valid,
-    input  wire                   ev_killed,
-    input  wire [       XLEN-1:0] ev_pc,
-    input  wire [           31:0] ev_instr,
-    input  wire                   ev_wb,
-    input  wire [       XLEN-1:0] ev_wb_data,
-    input  wire                   ev_redirect,
-    input  wire                   ev_untracked,
-    input  wire [            6:0] cycle_class,
-    input  wire                   cycle_underrun,
-    input  wire [       XLEN-1:0] cycle_pc,
-    input  wire [           31:0] cycle_instr,
-    input  wire                   mode_trace_killed,
-    input  wire                   mode_viol_records,
-    input  wire [            3:0] mode_packet_log2,
-    input  wire [           63:0] elapsed,
-    input  wire                   delta_sat,
-    input  wire                   fifo_wr_room,
-    input  wire                   fifo_full,
-    output wire                   fifo_wr_en,
-    output wire [TDATA_WIDTH-1:0] fifo_wr_data,
-    output wire                   fifo_wr_last,
-    output wire                   start_write,
-    output wire                   pack_write,
-    output wire                   drop_event,
-    output wire                   drops_pending,
-    output wire                   trace_start_ok
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          check_active,
+    input  wire                          arm_start,
+    input  wire                          session_end,
+    input  wire                          end_is_freeze,
+    input  wire [                  63:0] cycle_count,
+    input  wire [           EPOCH_W-1:0] cap_fetch_epoch,
+    input  wire [                  31:0] param_word,
+    input  wire                          ev_valid,
+    input  wire                          ev_killed,
+    input  wire [              XLEN-1:0] ev_pc,
+    input  wire [                  31:0] ev_instr,
+    input  wire                          ev_wb,
+    input  wire [              XLEN-1:0] ev_wb_data,
+    input  wire                          ev_redirect,
+    input  wire                          ev_untracked,
+    input  wire [`APRON_NUM_CLASSES-1:0] cycle_class,
+    input  wire                          cycle_underrun,
+    input  wire [              XLEN-1:0] cycle_pc,
+    input  wire [                  31:0] cycle_instr,
+    input  wire                          mode_trace_killed,
+    input  wire                          mode_viol_records,
+    input  wire [                   3:0] mode_packet_log2,
+    input  wire [                  63:0] elapsed,
+    input  wire                          delta_sat,
+    input  wire                          fifo_wr_room,
+    input  wire                          fifo_full,
+    output wire                          fifo_wr_en,
+    output wire [       TDATA_WIDTH-1:0] fifo_wr_data,
+    output wire                          fifo_wr_last,
+    output wire                          start_write,
+    output wire                          pack_write,
+    output wire                          drop_event,
+    output wire                          drops_pending,
+    output wire                          trace_start_ok
 );
 
   // START, MARKER and END carry their 64-bit value where the other records carry PC, and
@@ -52,7 +52,7 @@ module apron_packer #(
   localparam integer WORD_LSB = `APRON_REC_INSTR_LSB;
   localparam integer WB_DATA_LSB = `APRON_REC_PC_LSB + XLEN;
   localparam integer CLASS_W = `APRON_NUM_CLASSES;
-  localparam [6:0] CLASS_NONE = 7'd0;
+  localparam [CLASS_W-1:0] CLASS_NONE = {CLASS_W{1'b0}};
   localparam [31:0] DROP_COUNT_ZERO = 32'd0;
   localparam [31:0] DROP_COUNT_ONE = 32'd1;
   localparam [31:0] DROP_COUNT_MAX = 32'hFFFF_FFFF;
@@ -90,8 +90,8 @@ module apron_packer #(
   reg                    stage_ev_redirect_next;
   reg                    stage_ev_untracked_reg;
   reg                    stage_ev_untracked_next;
-  reg  [            6:0] stage_class_reg;
-  reg  [            6:0] stage_class_next;
+  reg  [    CLASS_W-1:0] stage_class_reg;
+  reg  [    CLASS_W-1:0] stage_class_next;
   reg                    stage_underrun_reg;
   reg                    stage_underrun_next;
   reg  [       XLEN-1:0] stage_viol_pc_reg;
@@ -200,7 +200,9 @@ module apron_packer #(
   assign end_wanted = end_pending_reg || stage_end_reg;
   assign end_freeze_sel = stage_end_reg ? stage_end_freeze_reg : end_freeze_reg;
 
-  // The start record takes the one write of the arming cycle. Arming waits for an idle trace
+  // The FIFO's room comes from its level register alone, so the stream's tready reaches none
+  // of the decisions below nor the record written. The start record takes the one write of
+  // the arming cycle. Arming waits for an idle trace
   // path, so the stage has nothing to write then; if it had, its record would be dropped and
   // counted rather than lost.
   assign stage_room = fifo_wr_room && !arm_start;

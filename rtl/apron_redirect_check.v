@@ -1,5 +1,6 @@
 // apron-trace redirect checker: the redirect window after each right-path redirect, the
-// expected PC with the retire PC sequence rules, and the static BRANCH and JAL targets.
+// expected PC with the retire PC sequence rules, and the static BRANCH and JAL targets, which
+// the scoreboard computed at issue.
 `include "apron_defs.vh"
 
 module apron_redirect_check #(
@@ -23,9 +24,11 @@ module apron_redirect_check #(
     input  wire                     comp_tracked,
     input  wire                     comp_wrong,
     input  wire [         XLEN-1:0] comp_pc,
-    input  wire [             31:0] comp_instr,
     input  wire [`APRON_KIND_W-1:0] comp_kind,
-    input  wire [             20:0] head_offset,
+    input  wire [         XLEN-1:0] comp_static_target,
+    input  wire                     comp_offset_is_4,
+    input  wire [         XLEN-1:0] ev_pc,
+    input  wire [             31:0] ev_instr,
     output wire                     redirect_miss_flag,
     output wire [         XLEN-1:0] miss_pc,
     output wire [             31:0] miss_instr,
@@ -41,7 +44,6 @@ module apron_redirect_check #(
   localparam [AGE_W-1:0] AGE_ONE = 1;
   localparam [EPOCH_W-1:0] EPOCH_ONE = 1;
   localparam [XLEN-1:0] PC_STEP = 4;
-  localparam [20:0] JAL_SEQ_OFFSET = 21'd4;
 
   // ---------------------------------------------------------------- state
   reg                win_open_reg;
@@ -78,13 +80,13 @@ module apron_redirect_check #(
   assign wrong_retire     = comp_active && comp_tracked && comp_wrong && !cap_exec_kill;
   assign redirect_active  = check_active && rp_redirect;
 
-  // The redirecting instruction as reported: an untracked one has no stored pc or instr, so
-  // it takes the expected PC of its completion and instr 0 (unknown).
+  // The redirecting instruction as reported (the retire unit's ev_pc and ev_instr): an
+  // untracked one has no stored pc or instr, so it is the expected PC and instr 0 (unknown).
   wire [XLEN-1:0] redirect_pc;
   wire [    31:0] redirect_instr;
 
-  assign redirect_pc    = comp_tracked ? comp_pc : expected_pc_reg;
-  assign redirect_instr = comp_tracked ? comp_instr : 32'd0;
+  assign redirect_pc    = ev_pc;
+  assign redirect_instr = ev_instr;
 
   // ---------------------------------------------------------------- redirect window
   // The open window (opened in an earlier cycle) is judged first; a redirect in this cycle
@@ -142,24 +144,21 @@ module apron_redirect_check #(
   end
 
   // ---------------------------------------------------------------- PC sequence
-  wire [XLEN-1:0] static_target;
-  wire            is_branch;
-  wire            is_jal;
-  wire            seq_mismatch;
-  wire            target_mismatch;
-  wire            jal_not_taken;
+  wire is_branch;
+  wire is_jal;
+  wire seq_mismatch;
+  wire target_mismatch;
+  wire jal_not_taken;
 
-  assign static_target = comp_pc + {{(XLEN - 21) {head_offset[20]}}, head_offset};
   assign is_branch = (comp_kind == `APRON_KIND_BRANCH);
   assign is_jal = (comp_kind == `APRON_KIND_JAL);
   // A right-path retire away from the expected PC; the first retire only sets it
   assign seq_mismatch = right_retire && expected_pc_valid_reg && (comp_pc != expected_pc_reg);
   // A BRANCH or JAL redirect to a target its own offset contradicts
   assign target_mismatch = right_retire && cap_exec_redirect && (is_branch || is_jal)
-                        && (cap_exec_target != static_target);
+                        && (cap_exec_target != comp_static_target);
   // A JAL always leaves the sequential path unless its offset is 4
-  assign jal_not_taken   = right_retire && !cap_exec_redirect && is_jal
-                        && (head_offset != JAL_SEQ_OFFSET);
+  assign jal_not_taken = right_retire && !cap_exec_redirect && is_jal && !comp_offset_is_4;
 
   // A skipped right-path retire, and a retired wrong-path instruction
   assign pcseq_flag = seq_mismatch || right_killed || wrong_retire || target_mismatch

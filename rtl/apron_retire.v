@@ -1,5 +1,6 @@
-// apron-trace retire unit: turns each active completion into a retire event and judges the
-// register writeback of the cycle against the completing entry (orphan writeback).
+// apron-trace retire unit: turns each active completion into a retire event, makes the one
+// register-write test and the reported identity of the completing instruction, and judges the
+// writeback of the cycle against the completing entry (orphan and lost writeback).
 `include "apron_defs.vh"
 
 module apron_retire #(
@@ -14,12 +15,15 @@ module apron_retire #(
     input  wire [XLEN-1:0] cap_wb_data,
     input  wire            comp_valid,
     input  wire            comp_tracked,
+    input  wire            comp_wrong,
     input  wire [XLEN-1:0] comp_pc,
     input  wire [    31:0] comp_instr,
     input  wire [     4:0] comp_dst,
     input  wire            comp_dst_valid,
     input  wire [XLEN-1:0] expected_pc,
+    output wire            reg_write,
     output wire            orphan_flag,
+    output wire            lost_wb_flag,
     output wire            ev_valid,
     output wire            ev_killed,
     output wire [XLEN-1:0] ev_pc,
@@ -31,12 +35,13 @@ module apron_retire #(
     output wire            retire_inc
 );
 
-  // A write to x0 is not a register write and is ignored by every check.
-  wire reg_write;
   wire untracked;
   wire dst_match;
   wire write_accepted;
+  wire right_retire_dst;
 
+  // A write to x0 is not a register write and is ignored by every check; this is the one
+  // place the test is made.
   assign reg_write = cap_wb_en && (cap_wb_rd != `APRON_REG_X0);
   assign untracked = comp_valid && !comp_tracked;
   assign dst_match = comp_valid && comp_tracked && comp_dst_valid && (comp_dst == cap_wb_rd);
@@ -47,10 +52,19 @@ module apron_retire #(
   assign write_accepted = cap_exec_fire && (dst_match || untracked);
   assign orphan_flag = check_active && reg_write && !write_accepted;
 
-  assign ev_valid = check_active && comp_valid;
-  assign ev_killed = cap_exec_kill;
+  // The dual of the orphan: a right-path entry that owes a register write and makes none. A
+  // write to another register is already an orphan, so the two never coincide.
+  assign right_retire_dst = comp_valid && comp_tracked && !comp_wrong && comp_dst_valid
+      && !cap_exec_kill;
+  assign lost_wb_flag = check_active && right_retire_dst && !reg_write;
+
+  // The completing instruction as every unit reports it: without a stored entry (untracked,
+  // or no completion at all) it is the expected PC with instr 0 (unknown).
   assign ev_pc = comp_tracked ? comp_pc : expected_pc;
   assign ev_instr = comp_tracked ? comp_instr : 32'd0;
+
+  assign ev_valid = check_active && comp_valid;
+  assign ev_killed = cap_exec_kill;
   assign ev_wb = reg_write;
   // The record carries WB DATA only with a register write.
   assign ev_wb_data = reg_write ? cap_wb_data : {XLEN{1'b0}};

@@ -1,6 +1,7 @@
 // apron-trace shadow scoreboard: SB_SIZE in-order slots with insert, oldest-first remove and
 // the RAW search, wrong-path bits, overrun, underrun and the untracked mode
-// (block specification, section "The shadow scoreboard"). Slot 0 always holds the oldest entry.
+// and each entry's static target, computed at issue (block specification, section "The shadow
+// scoreboard"). Slot 0 always holds the oldest entry.
 `include "apron_defs.vh"
 
 module apron_scoreboard #(
@@ -24,6 +25,7 @@ module apron_scoreboard #(
     input  wire                         dec_rs2_used,
     input  wire [                  4:0] dec_rd,
     input  wire                         dec_rd_used,
+    input  wire [                 20:0] dec_offset,
     input  wire                         cap_exec_fire,
     input  wire                         cap_exec_kill,
     input  wire                         cap_exec_redirect,
@@ -37,6 +39,8 @@ module apron_scoreboard #(
     output reg  [                  4:0] comp_dst,
     output reg                          comp_dst_valid,
     output reg                          comp_wrong,
+    output reg  [             XLEN-1:0] comp_static_target,
+    output reg                          comp_offset_is_4,
     output reg                          old_valid,
     output reg  [             XLEN-1:0] old_pc,
     output reg  [                 31:0] old_instr,
@@ -56,6 +60,7 @@ module apron_scoreboard #(
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
   localparam [CNT_W-1:0] CNT_FULL = SB_SIZE[CNT_W-1:0];
   localparam [SB_SIZE-1:0] SLOT_FIRST = 1;
+  localparam [20:0] OFFSET_SEQ = 21'd4;
   // Bypass modes: which producer completing in the issue cycle still blocks.
   localparam integer BYPASS_NONE = 0;
   localparam integer BYPASS_EXEC = 1;
@@ -75,6 +80,10 @@ module apron_scoreboard #(
   reg  [       SB_SIZE-1:0] slot_dst_valid_next;
   reg  [       SB_SIZE-1:0] slot_wrong_reg;
   reg  [       SB_SIZE-1:0] slot_wrong_next;
+  reg  [  SB_SIZE*XLEN-1:0] slot_target_reg;
+  reg  [  SB_SIZE*XLEN-1:0] slot_target_next;
+  reg  [       SB_SIZE-1:0] slot_off4_reg;
+  reg  [       SB_SIZE-1:0] slot_off4_next;
   reg  [         CNT_W-1:0] inflight_reg;
   reg  [         CNT_W-1:0] inflight_next;
   reg                       untracked_reg;
@@ -94,6 +103,8 @@ module apron_scoreboard #(
   wire                      new_epoch_wrong;
   wire                      src1_live;
   wire                      src2_live;
+  wire [          XLEN-1:0] new_target;
+  wire                      new_off4;
 
   assign issue             = check_active && cap_decode_fire;
   assign fire              = check_active && cap_exec_fire;
@@ -112,32 +123,41 @@ module apron_scoreboard #(
   // x0 is read but never produced, so it never matches.
   assign src1_live         = dec_known && dec_rs1_used && (dec_rs1 != `APRON_REG_X0);
   assign src2_live         = dec_known && dec_rs2_used && (dec_rs2 != `APRON_REG_X0);
+  // The static target is summed on the issue path and stored, so a completion only compares.
+  assign new_target        = cap_decode_pc + {{(XLEN - 21) {dec_offset[20]}}, dec_offset};
+  assign new_off4          = (dec_offset == OFFSET_SEQ);
 
   // ---------------------------------------------------------------- completion and oldest
   always @* begin
-    underrun_flag  = fire && nothing_in_flight && !issue;
-    comp_valid     = fire && !underrun_flag;
-    comp_tracked   = remove_stored || comp_is_insert;
-    comp_pc        = {XLEN{1'b0}};
-    comp_instr     = 32'd0;
-    comp_kind      = `APRON_KIND_UNKNOWN;
-    comp_dst       = `APRON_REG_X0;
-    comp_dst_valid = 1'b0;
-    comp_wrong     = 1'b0;
+    underrun_flag      = fire && nothing_in_flight && !issue;
+    comp_valid         = fire && !underrun_flag;
+    comp_tracked       = remove_stored || comp_is_insert;
+    comp_pc            = {XLEN{1'b0}};
+    comp_instr         = 32'd0;
+    comp_kind          = `APRON_KIND_UNKNOWN;
+    comp_dst           = `APRON_REG_X0;
+    comp_dst_valid     = 1'b0;
+    comp_wrong         = 1'b0;
+    comp_static_target = {XLEN{1'b0}};
+    comp_offset_is_4   = 1'b0;
     if (remove_stored) begin
-      comp_pc        = slot_pc_reg[0+:XLEN];
-      comp_instr     = slot_instr_reg[0+:32];
-      comp_kind      = slot_kind_reg[0+:KIND_W];
-      comp_dst       = slot_dst_reg[0+:5];
-      comp_dst_valid = slot_dst_valid_reg[0];
-      comp_wrong     = slot_wrong_reg[0];
+      comp_pc            = slot_pc_reg[0+:XLEN];
+      comp_instr         = slot_instr_reg[0+:32];
+      comp_kind          = slot_kind_reg[0+:KIND_W];
+      comp_dst           = slot_dst_reg[0+:5];
+      comp_dst_valid     = slot_dst_valid_reg[0];
+      comp_wrong         = slot_wrong_reg[0];
+      comp_static_target = slot_target_reg[0+:XLEN];
+      comp_offset_is_4   = slot_off4_reg[0];
     end else if (comp_is_insert) begin
-      comp_pc        = cap_decode_pc;
-      comp_instr     = cap_decode_instr;
-      comp_kind      = dec_kind;
-      comp_dst       = dec_rd;
-      comp_dst_valid = new_dst_valid;
-      comp_wrong     = new_epoch_wrong;
+      comp_pc            = cap_decode_pc;
+      comp_instr         = cap_decode_instr;
+      comp_kind          = dec_kind;
+      comp_dst           = dec_rd;
+      comp_dst_valid     = new_dst_valid;
+      comp_wrong         = new_epoch_wrong;
+      comp_static_target = new_target;
+      comp_offset_is_4   = new_off4;
     end
     // A redirect is followed from a right-path entry or an untracked instruction, which is
     // taken as right-path.
@@ -201,6 +221,8 @@ module apron_scoreboard #(
   reg     [     SB_SIZE*5-1:0] shift_dst;
   reg     [       SB_SIZE-1:0] shift_dst_valid;
   reg     [       SB_SIZE-1:0] shift_wrong;
+  reg     [  SB_SIZE*XLEN-1:0] shift_target;
+  reg     [       SB_SIZE-1:0] shift_off4;
   reg     [       SB_SIZE-1:0] below_valid;
   reg     [       SB_SIZE-1:0] insert_at;
   integer                      slot_index;
@@ -217,6 +239,8 @@ module apron_scoreboard #(
       shift_dst       = slot_dst_reg >> 5;
       shift_dst_valid = slot_dst_valid_reg >> 1;
       shift_wrong     = slot_wrong_reg >> 1;
+      shift_target    = slot_target_reg >> XLEN;
+      shift_off4      = slot_off4_reg >> 1;
     end else begin
       shift_valid     = slot_valid_reg;
       shift_pc        = slot_pc_reg;
@@ -225,6 +249,8 @@ module apron_scoreboard #(
       shift_dst       = slot_dst_reg;
       shift_dst_valid = slot_dst_valid_reg;
       shift_wrong     = slot_wrong_reg;
+      shift_target    = slot_target_reg;
+      shift_off4      = slot_off4_reg;
     end
     // The new entry goes to the first free slot after the removal.
     below_valid         = (shift_valid << 1) | SLOT_FIRST;
@@ -236,6 +262,8 @@ module apron_scoreboard #(
     slot_kind_next      = shift_kind;
     slot_dst_next       = shift_dst;
     slot_dst_valid_next = shift_dst_valid;
+    slot_target_next    = shift_target;
+    slot_off4_next      = shift_off4;
     // A right-path redirect turns every remaining entry wrong-path, and a younger same-cycle
     // issue too: the positional rule stays exact when the epoch aliases.
     slot_wrong_next     = rp_redirect ? (shift_wrong | shift_valid) : shift_wrong;
@@ -247,6 +275,8 @@ module apron_scoreboard #(
         slot_dst_next[slot_index*5+:5]            = dec_rd;
         slot_dst_valid_next[slot_index]           = new_dst_valid;
         slot_wrong_next[slot_index]               = new_epoch_wrong || rp_redirect;
+        slot_target_next[slot_index*XLEN+:XLEN]   = new_target;
+        slot_off4_next[slot_index]                = new_off4;
       end
     end
 
@@ -291,10 +321,12 @@ module apron_scoreboard #(
     end
   end
 
-  // Entry pc and instr are only read behind a valid bit, so they carry no reset.
+  // Entry pc, instr and static target are only read behind a valid bit, so they carry no reset.
   always @(posedge clk) begin
-    slot_pc_reg    <= slot_pc_next;
-    slot_instr_reg <= slot_instr_next;
+    slot_pc_reg     <= slot_pc_next;
+    slot_instr_reg  <= slot_instr_next;
+    slot_target_reg <= slot_target_next;
+    slot_off4_reg   <= slot_off4_next;
   end
 
   assign untracked_mode = untracked_reg;

@@ -1,5 +1,6 @@
 // Trace FIFO: DEPTH entries of WIDTH bits in apron_ram_1r1w, with a write-through path when empty.
-// DEPTH need not be a power of two: the pointers wrap at DEPTH.
+// Room comes from the level register alone. DEPTH (2 .. 63) need not be a power of two: the
+// pointers wrap at DEPTH.
 `include "apron_defs.vh"
 
 module apron_sync_fifo #(
@@ -38,18 +39,20 @@ module apron_sync_fifo #(
   wire              fifo_full;
   wire              write_through;
   wire              push;
+  wire              ram_write;
   wire              pop;
   wire [ WIDTH-1:0] ram_rd_data;
 
   assign fifo_empty = (level_reg == LEVEL_ZERO);
   assign fifo_full = (level_reg == LEVEL_FULL);
 
-  // Room must not depend on wr_en, and nothing here depends on rd_valid, so the packer and the
+  // Room is a register: the reader's ready never reaches the writer's decisions or its data.
+  // A full FIFO therefore takes no write even while it is read; the writer sizes DEPTH with
+  // one entry of slack for that. Nothing here depends on rd_valid, so the writer and the
   // stream register see no combinational loop through the FIFO.
-  assign wr_room = !fifo_full || rd_ready;
+  assign wr_room = !fifo_full;
   assign rd_valid = !fifo_empty || wr_en;
   assign rd_data = fifo_empty ? wr_data : ram_rd_data;
-  // Registered fullness, for decisions that must not wait on the reader's ready.
   assign full = fifo_full;
 
   // Empty and read in the same cycle: the word goes straight to the reader and is not stored.
@@ -58,6 +61,11 @@ module apron_sync_fifo #(
   // never passes DEPTH.
   assign push = wr_en && wr_room && !write_through;
   assign pop = rd_ready && !fifo_empty;
+  // The storage takes every write with room, a write-through one too: the word lands in the
+  // free slot at the write pointer, which does not move, so it is never read. This keeps the
+  // reader's ready off the write enable of every storage word; only the pointers and the
+  // level depend on it.
+  assign ram_write = wr_en && wr_room;
 
   always @* begin
     wr_ptr_next = wr_ptr_reg;
@@ -97,7 +105,7 @@ module apron_sync_fifo #(
   ) u_ram (
       .clk    (clk),
       .rst_n  (rst_n),
-      .wr_en  (push),
+      .wr_en  (ram_write),
       .wr_addr(wr_ptr_reg),
       .wr_data(wr_data),
       .rd_addr(rd_ptr_reg),

@@ -1,4 +1,4 @@
-// apron-trace capture stage: one register on every core tap pin.
+// apron-trace capture stage: one register on every core tap pin and on the cross-trigger input.
 // Keeps the monitor off the core's timing paths; every checker sees these cap_* outputs.
 `include "apron_defs.vh"
 
@@ -25,6 +25,7 @@ module apron_tap_capture #(
     input  wire               tap_dmem_valid,
     input  wire               tap_dmem_write,
     input  wire               tap_pipe_empty,
+    input  wire               trig_in,
     output wire               cap_fetch_valid,
     output wire [   XLEN-1:0] cap_fetch_pc,
     output wire [EPOCH_W-1:0] cap_fetch_epoch,
@@ -41,7 +42,8 @@ module apron_tap_capture #(
     output wire [   XLEN-1:0] cap_wb_data,
     output wire               cap_dmem_valid,
     output wire               cap_dmem_write,
-    output wire               cap_pipe_empty
+    output wire               cap_pipe_empty,
+    output wire               cap_trig_in
 );
 
   // Strobes and their qualifiers: reset, so no event is seen in the first cycle after reset.
@@ -54,6 +56,7 @@ module apron_tap_capture #(
   reg               dmem_valid_reg;
   reg               dmem_write_reg;
   reg               pipe_empty_reg;
+  reg               trig_in_reg;
 
   // Payload fields: only read when their strobe is high, so they carry no reset.
   reg [   XLEN-1:0] fetch_pc_reg;
@@ -77,6 +80,7 @@ module apron_tap_capture #(
       dmem_valid_reg    <= 1'b0;
       dmem_write_reg    <= 1'b0;
       pipe_empty_reg    <= 1'b0;
+      trig_in_reg       <= 1'b0;
     end else begin
       fetch_valid_reg   <= tap_fetch_valid;
       decode_fire_reg   <= tap_decode_fire;
@@ -87,6 +91,7 @@ module apron_tap_capture #(
       dmem_valid_reg    <= tap_dmem_valid;
       dmem_write_reg    <= tap_dmem_write;
       pipe_empty_reg    <= tap_pipe_empty;
+      trig_in_reg       <= trig_in;
     end
   end
 
@@ -118,5 +123,6 @@ module apron_tap_capture #(
   assign cap_dmem_valid    = dmem_valid_reg;
   assign cap_dmem_write    = dmem_write_reg;
   assign cap_pipe_empty    = pipe_empty_reg;
+  assign cap_trig_in       = trig_in_reg;
 
 endmodule

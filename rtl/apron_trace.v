@@ -10,7 +10,8 @@ module apron_trace #(
     parameter integer BYPASS       = 0,
     parameter integer REDIRECT_LAT = 1,
     parameter integer TDATA_WIDTH  = 128,
-    parameter integer FIFO_DEPTH   = 16
+    parameter integer FIFO_DEPTH   = 16,
+    parameter integer EXT_TIMEBASE = 0
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -32,6 +33,9 @@ module apron_trace #(
     input  wire                   tap_dmem_valid,
     input  wire                   tap_dmem_write,
     input  wire                   tap_pipe_empty,
+    // Shared time (EXT_TIMEBASE = 1) and cross-trigger
+    input  wire [           63:0] ts_value,
+    input  wire                   trig_in,
     // AXI4-Lite slave
     input  wire                   s_axil_awvalid,
     output wire                   s_axil_awready,
@@ -72,7 +76,8 @@ module apron_trace #(
                   && (REDIRECT_LAT >= 1) && (REDIRECT_LAT <= 3)
                   && ((TDATA_WIDTH == 128) || (TDATA_WIDTH == 256))
                   && !((XLEN == 64) && (TDATA_WIDTH != 256))
-                  && (FIFO_DEPTH >= 4) && (FIFO_DEPTH <= 32);
+                  && (FIFO_DEPTH >= 4) && (FIFO_DEPTH <= 32)
+                  && ((EXT_TIMEBASE == 0) || (EXT_TIMEBASE == 1));
 
   generate
     if (!LEGAL) begin : g_illegal
@@ -80,17 +85,25 @@ module apron_trace #(
     end
   endgenerate
 
-  localparam [31:0] PARAM_WORD = {
-    12'd0,
-    FIFO_DEPTH[5:0],
-    (TDATA_WIDTH == 256) ? 1'b1 : 1'b0,
-    REDIRECT_LAT[1:0],
-    BYPASS[1:0],
-    EPOCH_W[2:0],
-    SB_SIZE[3:0],
-    (NREGS == 16) ? 1'b1 : 1'b0,
-    (XLEN == 64) ? 1'b1 : 1'b0
-  };
+  // The parameter word of PARAM and the start record; bits not named are zero.
+  localparam [31:0] PARAM_XLEN64 = (XLEN == 64) ? 32'd1 : 32'd0;
+  localparam [31:0] PARAM_NREGS16 = (NREGS == 16) ? 32'd1 : 32'd0;
+  localparam [31:0] PARAM_TDATA256 = (TDATA_WIDTH == 256) ? 32'd1 : 32'd0;
+  localparam [31:0] PARAM_EXT_TB = (EXT_TIMEBASE == 1) ? 32'd1 : 32'd0;
+  localparam [31:0] PARAM_SB_SIZE = SB_SIZE;
+  localparam [31:0] PARAM_EPOCH_W = EPOCH_W;
+  localparam [31:0] PARAM_BYPASS = BYPASS;
+  localparam [31:0] PARAM_LAT = REDIRECT_LAT;
+  localparam [31:0] PARAM_DEPTH = FIFO_DEPTH;
+  localparam [31:0] PARAM_WORD = (PARAM_XLEN64 << `APRON_PARAM_XLEN64)
+                               | (PARAM_NREGS16 << `APRON_PARAM_NREGS16)
+                               | (PARAM_SB_SIZE << `APRON_PARAM_SB_SIZE_LSB)
+                               | (PARAM_EPOCH_W << `APRON_PARAM_EPOCH_W_LSB)
+                               | (PARAM_BYPASS << `APRON_PARAM_BYPASS_LSB)
+                               | (PARAM_LAT << `APRON_PARAM_LAT_LSB)
+                               | (PARAM_TDATA256 << `APRON_PARAM_TDATA256)
+                               | (PARAM_DEPTH << `APRON_PARAM_DEPTH_LSB)
+                               | (PARAM_EXT_TB << `APRON_PARAM_EXT_TIMEBASE);
 
   // ---------------------------------------------------------------- capture stage
   wire               cap_fetch_valid;
@@ -110,6 +123,7 @@ module apron_trace #(
   wire               cap_dmem_valid;
   wire               cap_dmem_write;
   wire               cap_pipe_empty;
+  wire               cap_trig_in;
 
   apron_tap_capture #(
       .XLEN   (XLEN),
@@ -134,6 +148,7 @@ module apron_trace #(
       .tap_dmem_valid   (tap_dmem_valid),
       .tap_dmem_write   (tap_dmem_write),
       .tap_pipe_empty   (tap_pipe_empty),
+      .trig_in          (trig_in),
       .cap_fetch_valid  (cap_fetch_valid),
       .cap_fetch_pc     (cap_fetch_pc),
       .cap_fetch_epoch  (cap_fetch_epoch),
@@ -150,33 +165,36 @@ module apron_trace #(
       .cap_wb_data      (cap_wb_data),
       .cap_dmem_valid   (cap_dmem_valid),
       .cap_dmem_write   (cap_dmem_write),
-      .cap_pipe_empty   (cap_pipe_empty)
+      .cap_pipe_empty   (cap_pipe_empty),
+      .cap_trig_in      (cap_trig_in)
   );
 
   // ---------------------------------------------------------------- registers
-  wire                    ctrl_enable;
-  wire                    ctrl_clear_capture;
-  wire                    ctrl_clear_counters;
-  wire [             6:0] mode_class_en;
-  wire                    mode_trace_killed;
-  wire                    mode_viol_records;
-  wire                    mode_freeze_en;
-  wire [             3:0] mode_packet_log2;
-  wire [            15:0] mode_post_count;
-  wire [`APRON_IRQ_W-1:0] irq_enable;
-  wire [`APRON_IRQ_W-1:0] irq_clear;
-  wire [             6:0] sticky_clear;
-  wire                    sticky_underrun_clear;
+  wire                          ctrl_enable;
+  wire                          ctrl_clear_capture;
+  wire                          ctrl_clear_counters;
+  wire                          ctrl_clear_ts_step;
+  wire [`APRON_NUM_CLASSES-1:0] mode_class_en;
+  wire                          mode_trace_killed;
+  wire                          mode_viol_records;
+  wire                          mode_freeze_en;
+  wire                          mode_trig_in_en;
+  wire [                   3:0] mode_packet_log2;
+  wire [                  15:0] mode_post_count;
+  wire [      `APRON_IRQ_W-1:0] irq_enable;
+  wire [      `APRON_IRQ_W-1:0] irq_clear;
+  wire [`APRON_NUM_CLASSES-1:0] sticky_clear;
+  wire                          sticky_underrun_clear;
 
   // ---------------------------------------------------------------- arming
-  wire [             1:0] arm_state;
-  wire                    check_active;
-  wire                    arm_start;
-  wire                    session_end;
-  wire                    end_is_freeze;
-  wire                    frozen_event;
-  wire                    trace_start_ok;
-  wire                    trigger_now;
+  wire [                   1:0] arm_state;
+  wire                          check_active;
+  wire                          arm_start;
+  wire                          session_end;
+  wire                          end_is_freeze;
+  wire                          frozen_event;
+  wire                          trace_start_ok;
+  wire                          freeze_trigger;
 
   apron_arm_ctrl u_arm_ctrl (
       .clk            (clk),
@@ -186,7 +204,7 @@ module apron_trace #(
       .mode_post_count(mode_post_count),
       .cap_pipe_empty (cap_pipe_empty),
       .trace_start_ok (trace_start_ok),
-      .trigger_now    (trigger_now),
+      .freeze_trigger (freeze_trigger),
       .arm_state      (arm_state),
       .check_active   (check_active),
       .arm_start      (arm_start),
@@ -204,11 +222,7 @@ module apron_trace #(
   wire                     dec_rs2_used;
   wire [              4:0] dec_rd;
   wire                     dec_rd_used;
-  // The issue path needs sources, destination and kind; static offsets are taken from
-  // the completing entry by the second decoder.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [             20:0] dec_offset;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   apron_rv_decode #(
       .XLEN (XLEN),
@@ -235,6 +249,8 @@ module apron_trace #(
   wire [                  4:0] comp_dst;
   wire                         comp_dst_valid;
   wire                         comp_wrong;
+  wire [             XLEN-1:0] comp_static_target;
+  wire                         comp_offset_is_4;
   wire                         old_valid;
   wire [             XLEN-1:0] old_pc;
   wire [                 31:0] old_instr;
@@ -254,44 +270,96 @@ module apron_trace #(
       .BYPASS (BYPASS),
       .EPOCH_W(EPOCH_W)
   ) u_scoreboard (
-      .clk              (clk),
-      .rst_n            (rst_n),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .check_active      (check_active),
+      .cap_decode_fire   (cap_decode_fire),
+      .cap_decode_pc     (cap_decode_pc),
+      .cap_decode_instr  (cap_decode_instr),
+      .cap_decode_epoch  (cap_decode_epoch),
+      .dec_known         (dec_known),
+      .dec_kind          (dec_kind),
+      .dec_rs1           (dec_rs1),
+      .dec_rs1_used      (dec_rs1_used),
+      .dec_rs2           (dec_rs2),
+      .dec_rs2_used      (dec_rs2_used),
+      .dec_rd            (dec_rd),
+      .dec_rd_used       (dec_rd_used),
+      .dec_offset        (dec_offset),
+      .cap_exec_fire     (cap_exec_fire),
+      .cap_exec_kill     (cap_exec_kill),
+      .cap_exec_redirect (cap_exec_redirect),
+      .mon_epoch         (mon_epoch),
+      .mon_epoch_valid   (mon_epoch_valid),
+      .comp_valid        (comp_valid),
+      .comp_tracked      (comp_tracked),
+      .comp_pc           (comp_pc),
+      .comp_instr        (comp_instr),
+      .comp_kind         (comp_kind),
+      .comp_dst          (comp_dst),
+      .comp_dst_valid    (comp_dst_valid),
+      .comp_wrong        (comp_wrong),
+      .comp_static_target(comp_static_target),
+      .comp_offset_is_4  (comp_offset_is_4),
+      .old_valid         (old_valid),
+      .old_pc            (old_pc),
+      .old_instr         (old_instr),
+      .old_wrong         (old_wrong),
+      .rp_redirect       (rp_redirect),
+      .raw_flag          (raw_flag),
+      .overrun_flag      (overrun_flag),
+      .underrun_flag     (underrun_flag),
+      .untracked_mode    (untracked_mode),
+      .inflight_count    (inflight_count)
+  );
+
+  // ---------------------------------------------------------------- retire
+  // The retire unit makes the one register-write test and the reported identity of the
+  // completing instruction (ev_pc, ev_instr) for every other unit.
+  wire            reg_write;
+  wire            orphan_flag;
+  wire            lost_wb_flag;
+  wire            ev_valid;
+  wire            ev_killed;
+  wire [XLEN-1:0] ev_pc;
+  wire [    31:0] ev_instr;
+  wire            ev_wb;
+  wire [XLEN-1:0] ev_wb_data;
+  wire            ev_redirect;
+  wire            ev_untracked;
+  wire            retire_inc;
+  wire [XLEN-1:0] expected_pc;
+
+  apron_retire #(
+      .XLEN(XLEN)
+  ) u_retire (
       .check_active     (check_active),
-      .cap_decode_fire  (cap_decode_fire),
-      .cap_decode_pc    (cap_decode_pc),
-      .cap_decode_instr (cap_decode_instr),
-      .cap_decode_epoch (cap_decode_epoch),
-      .dec_known        (dec_known),
-      .dec_kind         (dec_kind),
-      .dec_rs1          (dec_rs1),
-      .dec_rs1_used     (dec_rs1_used),
-      .dec_rs2          (dec_rs2),
-      .dec_rs2_used     (dec_rs2_used),
-      .dec_rd           (dec_rd),
-      .dec_rd_used      (dec_rd_used),
       .cap_exec_fire    (cap_exec_fire),
       .cap_exec_kill    (cap_exec_kill),
       .cap_exec_redirect(cap_exec_redirect),
-      .mon_epoch        (mon_epoch),
-      .mon_epoch_valid  (mon_epoch_valid),
+      .cap_wb_en        (cap_wb_en),
+      .cap_wb_rd        (cap_wb_rd),
+      .cap_wb_data      (cap_wb_data),
       .comp_valid       (comp_valid),
       .comp_tracked     (comp_tracked),
+      .comp_wrong       (comp_wrong),
       .comp_pc          (comp_pc),
       .comp_instr       (comp_instr),
-      .comp_kind        (comp_kind),
       .comp_dst         (comp_dst),
       .comp_dst_valid   (comp_dst_valid),
-      .comp_wrong       (comp_wrong),
-      .old_valid        (old_valid),
-      .old_pc           (old_pc),
-      .old_instr        (old_instr),
-      .old_wrong        (old_wrong),
-      .rp_redirect      (rp_redirect),
-      .raw_flag         (raw_flag),
-      .overrun_flag     (overrun_flag),
-      .underrun_flag    (underrun_flag),
-      .untracked_mode   (untracked_mode),
-      .inflight_count   (inflight_count)
+      .expected_pc      (expected_pc),
+      .reg_write        (reg_write),
+      .orphan_flag      (orphan_flag),
+      .lost_wb_flag     (lost_wb_flag),
+      .ev_valid         (ev_valid),
+      .ev_killed        (ev_killed),
+      .ev_pc            (ev_pc),
+      .ev_instr         (ev_instr),
+      .ev_wb            (ev_wb),
+      .ev_wb_data       (ev_wb_data),
+      .ev_redirect      (ev_redirect),
+      .ev_untracked     (ev_untracked),
+      .retire_inc       (retire_inc)
   );
 
   // ---------------------------------------------------------------- epoch check
@@ -310,8 +378,7 @@ module apron_trace #(
       .cap_exec_fire   (cap_exec_fire),
       .comp_tracked    (comp_tracked),
       .comp_wrong      (comp_wrong),
-      .cap_wb_en       (cap_wb_en),
-      .cap_wb_rd       (cap_wb_rd),
+      .reg_write       (reg_write),
       .cap_dmem_valid  (cap_dmem_valid),
       .cap_dmem_write  (cap_dmem_write),
       .old_valid       (old_valid),
@@ -323,46 +390,15 @@ module apron_trace #(
   );
 
   // ---------------------------------------------------------------- redirect check
-  // The second decoder serves the static offset of the completing entry only; its other
-  // outputs were decoded and stored at issue.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                     head_known;
-  wire [`APRON_KIND_W-1:0] head_kind;
-  wire [              4:0] head_rs1;
-  wire                     head_rs1_used;
-  wire [              4:0] head_rs2;
-  wire                     head_rs2_used;
-  wire [              4:0] head_rd;
-  wire                     head_rd_used;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [             20:0] head_offset;
-  wire                     redirect_miss_flag;
-  wire [         XLEN-1:0] miss_pc;
-  wire [             31:0] miss_instr;
-  wire                     pcseq_flag;
-  wire [         XLEN-1:0] expected_pc;
+  wire            redirect_miss_flag;
+  wire [XLEN-1:0] miss_pc;
+  wire [    31:0] miss_instr;
+  wire            pcseq_flag;
   // The expected PC reads zero until set, which is what offenders and untracked records
   // need; the valid bit is left for observation by the bound checkers.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                     expected_pc_valid;
+  wire            expected_pc_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Second decoder on the completing entry: static targets of branches and JAL.
-  apron_rv_decode #(
-      .XLEN (XLEN),
-      .NREGS(NREGS)
-  ) u_decode_head (
-      .instr       (comp_instr),
-      .dec_known   (head_known),
-      .dec_kind    (head_kind),
-      .dec_rs1     (head_rs1),
-      .dec_rs1_used(head_rs1_used),
-      .dec_rs2     (head_rs2),
-      .dec_rs2_used(head_rs2_used),
-      .dec_rd      (head_rd),
-      .dec_rd_used (head_rd_used),
-      .dec_offset  (head_offset)
-  );
 
   apron_redirect_check #(
       .XLEN        (XLEN),
@@ -385,9 +421,11 @@ module apron_trace #(
       .comp_tracked      (comp_tracked),
       .comp_wrong        (comp_wrong),
       .comp_pc           (comp_pc),
-      .comp_instr        (comp_instr),
       .comp_kind         (comp_kind),
-      .head_offset       (head_offset),
+      .comp_static_target(comp_static_target),
+      .comp_offset_is_4  (comp_offset_is_4),
+      .ev_pc             (ev_pc),
+      .ev_instr          (ev_instr),
       .redirect_miss_flag(redirect_miss_flag),
       .miss_pc           (miss_pc),
       .miss_instr        (miss_instr),
@@ -396,80 +434,45 @@ module apron_trace #(
       .expected_pc_valid (expected_pc_valid)
   );
 
-  // ---------------------------------------------------------------- retire
-  wire            orphan_flag;
-  wire            ev_valid;
-  wire            ev_killed;
-  wire [XLEN-1:0] ev_pc;
-  wire [    31:0] ev_instr;
-  wire            ev_wb;
-  wire [XLEN-1:0] ev_wb_data;
-  wire            ev_redirect;
-  wire            ev_untracked;
-  wire            retire_inc;
-
-  apron_retire #(
-      .XLEN(XLEN)
-  ) u_retire (
-      .check_active     (check_active),
-      .cap_exec_fire    (cap_exec_fire),
-      .cap_exec_kill    (cap_exec_kill),
-      .cap_exec_redirect(cap_exec_redirect),
-      .cap_wb_en        (cap_wb_en),
-      .cap_wb_rd        (cap_wb_rd),
-      .cap_wb_data      (cap_wb_data),
-      .comp_valid       (comp_valid),
-      .comp_tracked     (comp_tracked),
-      .comp_pc          (comp_pc),
-      .comp_instr       (comp_instr),
-      .comp_dst         (comp_dst),
-      .comp_dst_valid   (comp_dst_valid),
-      .expected_pc      (expected_pc),
-      .orphan_flag      (orphan_flag),
-      .ev_valid         (ev_valid),
-      .ev_killed        (ev_killed),
-      .ev_pc            (ev_pc),
-      .ev_instr         (ev_instr),
-      .ev_wb            (ev_wb),
-      .ev_wb_data       (ev_wb_data),
-      .ev_redirect      (ev_redirect),
-      .ev_untracked     (ev_untracked),
-      .retire_inc       (retire_inc)
-  );
-
   // ---------------------------------------------------------------- timebase
   wire [63:0] cycle_count;
   wire [63:0] elapsed;
   wire        delta_sat;
   wire        start_write;
   wire        pack_write;
+  wire        ts_step_err;
 
-  apron_timebase u_timebase (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start_write(start_write),
-      .pack_write (pack_write),
-      .cycle_count(cycle_count),
-      .elapsed    (elapsed),
-      .delta_sat  (delta_sat)
+  apron_timebase #(
+      .EXT_TIMEBASE(EXT_TIMEBASE)
+  ) u_timebase (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ts_value     (ts_value),
+      .ts_step_clear(ctrl_clear_ts_step),
+      .start_write  (start_write),
+      .pack_write   (pack_write),
+      .cycle_count  (cycle_count),
+      .elapsed      (elapsed),
+      .delta_sat    (delta_sat),
+      .ts_step_err  (ts_step_err)
   );
 
   // ---------------------------------------------------------------- violation capture
-  wire [             6:0] cycle_class;
-  wire                    cycle_underrun;
-  wire [        XLEN-1:0] cycle_pc;
-  wire [            31:0] cycle_instr;
-  wire                    cap_valid;
-  wire [            63:0] cap_cycle;
-  wire [        XLEN-1:0] cap_pc;
-  wire [            31:0] cap_instr;
-  wire [             6:0] cap_class;
-  wire                    cap_underrun;
-  wire [             6:0] sticky_classes;
-  wire                    sticky_underrun;
-  wire [        7*32-1:0] class_counts;
-  wire [`APRON_IRQ_W-1:0] irq_status;
-  wire                    drop_event;
+  wire [   `APRON_NUM_CLASSES-1:0] cycle_class;
+  wire                             cycle_underrun;
+  wire [                 XLEN-1:0] cycle_pc;
+  wire [                     31:0] cycle_instr;
+  wire                             cap_valid;
+  wire [                     63:0] cap_cycle;
+  wire [                 XLEN-1:0] cap_pc;
+  wire [                     31:0] cap_instr;
+  wire [   `APRON_NUM_CLASSES-1:0] cap_class;
+  wire                             cap_underrun;
+  wire [   `APRON_NUM_CLASSES-1:0] sticky_classes;
+  wire                             sticky_underrun;
+  wire [`APRON_NUM_CLASSES*32-1:0] class_counts;
+  wire [         `APRON_IRQ_W-1:0] irq_status;
+  wire                             drop_event;
 
   apron_viol_capture #(
       .XLEN(XLEN)
@@ -484,19 +487,20 @@ module apron_trace #(
       .pcseq_flag           (pcseq_flag),
       .orphan_flag          (orphan_flag),
       .overrun_flag         (overrun_flag),
+      .lost_wb_flag         (lost_wb_flag),
       .underrun_flag        (underrun_flag),
       .issue_pc             (cap_decode_pc),
       .issue_instr          (cap_decode_instr),
-      .comp_valid           (comp_valid),
-      .comp_pc              (comp_pc),
-      .comp_instr           (comp_instr),
+      .ev_pc                (ev_pc),
+      .ev_instr             (ev_instr),
       .old_pc               (old_pc),
       .old_instr            (old_instr),
       .miss_pc              (miss_pc),
       .miss_instr           (miss_instr),
-      .expected_pc          (expected_pc),
       .cycle_count          (cycle_count),
       .mode_class_en        (mode_class_en),
+      .mode_trig_in_en      (mode_trig_in_en),
+      .cap_trig_in          (cap_trig_in),
       .ctrl_clear_capture   (ctrl_clear_capture),
       .ctrl_clear_counters  (ctrl_clear_counters),
       .sticky_clear         (sticky_clear),
@@ -510,7 +514,7 @@ module apron_trace #(
       .cycle_underrun       (cycle_underrun),
       .cycle_pc             (cycle_pc),
       .cycle_instr          (cycle_instr),
-      .trigger_now          (trigger_now),
+      .freeze_trigger       (freeze_trigger),
       .trigger              (trigger),
       .cap_valid            (cap_valid),
       .cap_cycle            (cap_cycle),
@@ -582,9 +586,11 @@ module apron_trace #(
   wire [TDATA_WIDTH:0] fifo_rd_data;
   wire [          5:0] fifo_level;
 
+  // One entry more than FIFO_DEPTH: room is judged from the level register alone, and the
+  // extra entry is the slack a room that looked at the stream's tready would have given.
   apron_sync_fifo #(
       .WIDTH(TDATA_WIDTH + 1),
-      .DEPTH(FIFO_DEPTH)
+      .DEPTH(FIFO_DEPTH + 1)
   ) u_sync_fifo (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -675,10 +681,12 @@ module apron_trace #(
       .ctrl_enable          (ctrl_enable),
       .ctrl_clear_capture   (ctrl_clear_capture),
       .ctrl_clear_counters  (ctrl_clear_counters),
+      .ctrl_clear_ts_step   (ctrl_clear_ts_step),
       .mode_class_en        (mode_class_en),
       .mode_trace_killed    (mode_trace_killed),
       .mode_viol_records    (mode_viol_records),
       .mode_freeze_en       (mode_freeze_en),
+      .mode_trig_in_en      (mode_trig_in_en),
       .mode_packet_log2     (mode_packet_log2),
       .mode_post_count      (mode_post_count),
       .irq_enable           (irq_enable),
@@ -690,6 +698,7 @@ module apron_trace #(
       .drops_pending        (drops_pending),
       .fifo_level           (fifo_level),
       .inflight_count       (inflight_count),
+      .ts_step_err          (ts_step_err),
       .cap_valid            (cap_valid),
       .cap_cycle            (cap_cycle),
       .cap_pc               (cap_pc),

@@ -1,5 +1,6 @@
 // apron-trace violation capture: class mask, pulse vector, offender by priority, first
-// capture and trigger, sticky bits, saturating per-class counters and the interrupt.
+// capture and trigger, the cross-trigger, sticky bits, saturating per-class counters and the
+// interrupt.
 `include "apron_defs.vh"
 
 module apron_viol_capture #(
@@ -15,19 +16,20 @@ module apron_viol_capture #(
     input  wire                             pcseq_flag,
     input  wire                             orphan_flag,
     input  wire                             overrun_flag,
+    input  wire                             lost_wb_flag,
     input  wire                             underrun_flag,
     input  wire [                 XLEN-1:0] issue_pc,
     input  wire [                     31:0] issue_instr,
-    input  wire                             comp_valid,
-    input  wire [                 XLEN-1:0] comp_pc,
-    input  wire [                     31:0] comp_instr,
+    input  wire [                 XLEN-1:0] ev_pc,
+    input  wire [                     31:0] ev_instr,
     input  wire [                 XLEN-1:0] old_pc,
     input  wire [                     31:0] old_instr,
     input  wire [                 XLEN-1:0] miss_pc,
     input  wire [                     31:0] miss_instr,
-    input  wire [                 XLEN-1:0] expected_pc,
     input  wire [                     63:0] cycle_count,
     input  wire [   `APRON_NUM_CLASSES-1:0] mode_class_en,
+    input  wire                             mode_trig_in_en,
+    input  wire                             cap_trig_in,
     input  wire                             ctrl_clear_capture,
     input  wire                             ctrl_clear_counters,
     input  wire [   `APRON_NUM_CLASSES-1:0] sticky_clear,
@@ -41,7 +43,7 @@ module apron_viol_capture #(
     output wire                             cycle_underrun,
     output reg  [                 XLEN-1:0] cycle_pc,
     output reg  [                     31:0] cycle_instr,
-    output wire                             trigger_now,
+    output wire                             freeze_trigger,
     output wire                             trigger,
     output wire                             cap_valid,
     output wire [                     63:0] cap_cycle,
@@ -73,11 +75,13 @@ module apron_viol_capture #(
   assign raised_class[`APRON_CLASS_PCSEQ] = pcseq_flag;
   assign raised_class[`APRON_CLASS_ORPHAN] = orphan_flag;
   assign raised_class[`APRON_CLASS_OVERRUN] = overrun_flag || underrun_flag;
+  assign raised_class[`APRON_CLASS_LOST_WB] = lost_wb_flag;
 
   assign cycle_class = raised_class & mode_class_en & {NUM_CLASSES{check_active}};
   assign cycle_underrun = check_active && mode_class_en[`APRON_CLASS_OVERRUN] && underrun_flag;
 
-  // Offender: the pc and instr of the lowest-numbered class raised in this cycle.
+  // Offender: the pc and instr of the lowest-numbered class raised in this cycle. The ev pair
+  // is the completing instruction, or the expected PC and instr 0 without a stored entry.
   always @* begin
     cycle_pc    = {XLEN{1'b0}};
     cycle_instr = 32'd0;
@@ -85,8 +89,8 @@ module apron_viol_capture #(
       cycle_pc    = issue_pc;
       cycle_instr = issue_instr;
     end else if (cycle_class[`APRON_CLASS_STALE_REG]) begin
-      cycle_pc    = comp_pc;
-      cycle_instr = comp_instr;
+      cycle_pc    = ev_pc;
+      cycle_instr = ev_instr;
     end else if (cycle_class[`APRON_CLASS_STALE_MEM]) begin
       cycle_pc    = old_pc;
       cycle_instr = old_instr;
@@ -94,15 +98,18 @@ module apron_viol_capture #(
       cycle_pc    = miss_pc;
       cycle_instr = miss_instr;
     end else if (cycle_class[`APRON_CLASS_PCSEQ]) begin
-      cycle_pc    = comp_pc;
-      cycle_instr = comp_instr;
+      cycle_pc    = ev_pc;
+      cycle_instr = ev_instr;
     end else if (cycle_class[`APRON_CLASS_ORPHAN]) begin
-      cycle_pc    = comp_valid ? comp_pc : expected_pc;
-      cycle_instr = comp_valid ? comp_instr : 32'd0;
+      cycle_pc    = ev_pc;
+      cycle_instr = ev_instr;
     end else if (cycle_class[`APRON_CLASS_OVERRUN]) begin
-      // A duplicated completion has no instruction of its own.
-      cycle_pc    = underrun_flag ? expected_pc : issue_pc;
-      cycle_instr = underrun_flag ? 32'd0 : issue_instr;
+      // A duplicated completion has no instruction of its own: ev is the expected PC and 0.
+      cycle_pc    = underrun_flag ? ev_pc : issue_pc;
+      cycle_instr = underrun_flag ? ev_instr : issue_instr;
+    end else if (cycle_class[`APRON_CLASS_LOST_WB]) begin
+      cycle_pc    = ev_pc;
+      cycle_instr = ev_instr;
     end
   end
 
@@ -137,9 +144,17 @@ module apron_viol_capture #(
   // ---------------------------------------------------------------- first capture
   // The capture is armed while CAPTURE_VALID is 0 at the start of the cycle; a clear in the
   // same cycle as a capture loses to it, as every event wins over its own clear.
-  assign trigger_now  = (|cycle_class) && !cap_valid_reg;
+  wire                      trigger_now;
+  wire                      cross_trigger;
+
+  assign trigger_now = (|cycle_class) && !cap_valid_reg;
+  // A cross-trigger only starts the freeze and raises its own interrupt bit: it never touches
+  // the capture, and never pulses the trigger output, so two monitors wired trigger to
+  // trig_in cannot echo a trigger back and forth.
+  assign cross_trigger = check_active && cap_trig_in && mode_trig_in_en;
+  assign freeze_trigger = trigger_now || cross_trigger;
   assign trigger_next = trigger_now;
-  assign pulse_next   = cycle_class;
+  assign pulse_next = cycle_class;
 
   always @* begin
     cap_valid_next    = cap_valid_reg;
@@ -191,6 +206,7 @@ module apron_viol_capture #(
   assign irq_event[`APRON_IRQ_VIOLATION] = trigger_now;
   assign irq_event[`APRON_IRQ_OVERFLOW]  = drop_event;
   assign irq_event[`APRON_IRQ_FROZEN]    = frozen_event;
+  assign irq_event[`APRON_IRQ_TRIG_IN]   = cross_trigger;
 
   always @* begin
     irq_status_next = (irq_status_reg & ~irq_clear) | irq_event;
@@ -230,8 +246,7 @@ module apron_viol_capture #(
     end
   end
 
-  // Bit 7 of the pulse vector is the spare class and always zero.
-  assign violation_pulse = {1'b0, pulse_reg};
+  assign violation_pulse = pulse_reg;
   assign trigger         = trigger_reg;
   assign cap_valid       = cap_valid_reg;
   assign cap_cycle       = cap_cycle_reg;
