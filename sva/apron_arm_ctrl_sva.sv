@@ -1,5 +1,6 @@
 // Bound checker of apron_arm_ctrl: only the arcs of the arming state diagram, the active and
-// arming cycles, and the session end and freeze pulses.
+// arming cycles, the session end and freeze pulses, and the freeze point set by the first
+// freeze trigger of a session (a later one, violation or cross-trigger, does not move it).
 `include "apron_defs.vh"
 module apron_arm_ctrl_sva (
     input wire                      clk,
@@ -9,7 +10,7 @@ module apron_arm_ctrl_sva (
     input wire [              15:0] mode_post_count,
     input wire                      cap_pipe_empty,
     input wire                      trace_start_ok,
-    input wire                      trigger_now,
+    input wire                      freeze_trigger,
     input wire [`APRON_STATE_W-1:0] arm_state,
     input wire                      check_active,
     input wire                      arm_start,
@@ -44,7 +45,7 @@ module apron_arm_ctrl_sva (
                       (state_armed && $past(
       arm_start
   )) || (state_frozen && $past(
-      arm_start && trigger_now && mode_freeze_en && mode_post_count == 16'd0
+      arm_start && freeze_trigger && mode_freeze_en && mode_post_count == 16'd0
   ))))
   else $error("arm_ctrl: illegal arc out of WAIT_EMPTY");
 
@@ -128,20 +129,21 @@ module apron_arm_ctrl_sva (
       !state_frozen ##1 (rst_n && state_frozen) |-> frozen_event)
   else $error("arm_ctrl: FROZEN entered without frozen_event");
 
-  // Freeze timing: a trigger in cycle t leaves POST_COUNT more active cycles, then FROZEN.
+  // Freeze timing: a freeze trigger in cycle t leaves POST_COUNT more active cycles, then
+  // FROZEN; triggers while the count runs, and in inactive cycles, are ignored.
   // A shadow count of the cycles since the trigger; MODE is stable while enabled.
   reg freeze_pending;
   reg [16:0] since_trigger;
-  wire freeze_trigger = check_active && trigger_now && mode_freeze_en && !freeze_pending;
+  wire count_start = check_active && freeze_trigger && mode_freeze_en && !freeze_pending;
   wire last_active_cycle = check_active &&
-      ((freeze_trigger && (mode_post_count == 16'd0)) ||
+      ((count_start && (mode_post_count == 16'd0)) ||
        (freeze_pending && (since_trigger == {1'b0, mode_post_count})));
 
   always @(posedge clk) begin
     if (!rst_n || !check_active) begin
       freeze_pending <= 1'b0;
       since_trigger  <= 17'd0;
-    end else if (freeze_trigger) begin
+    end else if (count_start) begin
       freeze_pending <= 1'b1;
       since_trigger  <= 17'd1;
     end else if (freeze_pending && !since_trigger[16]) begin
@@ -182,7 +184,7 @@ bind apron_arm_ctrl apron_arm_ctrl_sva u_apron_arm_ctrl_sva (
     .mode_post_count(mode_post_count),
     .cap_pipe_empty (cap_pipe_empty),
     .trace_start_ok (trace_start_ok),
-    .trigger_now    (trigger_now),
+    .freeze_trigger (freeze_trigger),
     .arm_state      (arm_state),
     .check_active   (check_active),
     .arm_start      (arm_start),

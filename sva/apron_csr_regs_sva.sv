@@ -1,6 +1,6 @@
 // Bound checker of apron_csr_regs: SLVERR decode, no side effect of a failed write, the MODE
-// lock, reset values, the one-cycle clear strobes and the 64-bit snapshots (doc/spec.rst,
-// "Register map").
+// lock (every MODE bit, TRIG_IN_EN included), reset values, the one-cycle clear strobes
+// (CLEAR_TS_STEP included) and the 64-bit snapshots (doc/spec.rst, "Register map").
 `include "apron_defs.vh"
 
 module apron_csr_regs_sva #(
@@ -21,10 +21,12 @@ module apron_csr_regs_sva #(
     input logic                          ctrl_enable,
     input logic                          ctrl_clear_capture,
     input logic                          ctrl_clear_counters,
+    input logic                          ctrl_clear_ts_step,
     input logic [`APRON_NUM_CLASSES-1:0] mode_class_en,
     input logic                          mode_trace_killed,
     input logic                          mode_viol_records,
     input logic                          mode_freeze_en,
+    input logic                          mode_trig_in_en,
     input logic [                   3:0] mode_packet_log2,
     input logic [                  15:0] mode_post_count,
     input logic [      `APRON_IRQ_W-1:0] irq_enable,
@@ -38,8 +40,7 @@ module apron_csr_regs_sva #(
   function automatic bit is_mapped(input logic [`APRON_ADDR_W-1:0] addr);
     logic [`APRON_ADDR_W-1:0] word_addr;
     word_addr = {addr[`APRON_ADDR_W-1:2], 2'b00};
-    if (word_addr >= `APRON_REG_CLASS_COUNT0 && word_addr <= `APRON_REG_CLASS_COUNT0 + 12'h018)
-      return 1'b1;
+    if (word_addr >= `APRON_REG_CLASS_COUNT0 && word_addr <= `APRON_REG_CLASS_COUNT7) return 1'b1;
     if (word_addr >= `APRON_REG_CYCLE_LO && word_addr <= `APRON_REG_RECORDS_HI) return 1'b1;
     case (word_addr)
       `APRON_REG_ID, `APRON_REG_VERSION, `APRON_REG_PARAM, `APRON_REG_CTRL, `APRON_REG_MODE,
@@ -64,14 +65,14 @@ module apron_csr_regs_sva #(
   wire [31:0] mode_word = {
     mode_post_count,
     mode_packet_log2,
-    1'b0,
+    mode_trig_in_en,
     mode_freeze_en,
     mode_viol_records,
     mode_trace_killed,
-    1'b0,
     mode_class_en
   };
-  wire any_strobe = ctrl_clear_capture || ctrl_clear_counters || (irq_clear != '0) ||
+  wire any_strobe = ctrl_clear_capture || ctrl_clear_counters || ctrl_clear_ts_step ||
+      (irq_clear != '0) ||
       (sticky_clear != '0) || sticky_underrun_clear;
   wire write_ok = reg_wr_en && !reg_wr_err;
 
@@ -151,7 +152,13 @@ module apron_csr_regs_sva #(
 
   a_reset_values :
   assert property (@(posedge clk)
-      !rst_n |=> ctrl_enable && mode_word == `APRON_MODE_RESET && irq_enable == '0);
+      !rst_n |=> ctrl_enable && mode_word == 32'h0000_02FF && irq_enable == '0);
+
+  // The CTRL strobes come from a performed CTRL write with byte 0 and the bit set.
+  a_clear_ts_step_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_clear_ts_step |-> write_ok && wr_word == `APRON_REG_CTRL && reg_wr_strb[0] &&
+      reg_wr_data[`APRON_CTRL_CLEAR_TS_STEP]);
 
 endmodule
 

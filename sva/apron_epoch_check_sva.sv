@@ -13,8 +13,7 @@ module apron_epoch_check_sva #(
     input wire               cap_exec_fire,
     input wire               comp_tracked,
     input wire               comp_wrong,
-    input wire               cap_wb_en,
-    input wire [        4:0] cap_wb_rd,
+    input wire               reg_write,
     input wire               cap_dmem_valid,
     input wire               cap_dmem_write,
     input wire               old_valid,
@@ -72,8 +71,7 @@ module apron_epoch_check_sva #(
 
   a_stale_reg_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stale_reg_flag == (check_active && cap_wb_en && (cap_wb_rd != `APRON_REG_X0) && cap_exec_fire &&
-                         comp_tracked && comp_wrong))
+      stale_reg_flag == (check_active && reg_write && cap_exec_fire && comp_tracked && comp_wrong))
   else $error("epoch_check: stale_reg_flag is not a wrong-path stored completion with a write");
 
   a_stale_mem_exact :
@@ -100,8 +98,7 @@ bind apron_epoch_check apron_epoch_check_sva #(
     .cap_exec_fire   (cap_exec_fire),
     .comp_tracked    (comp_tracked),
     .comp_wrong      (comp_wrong),
-    .cap_wb_en       (cap_wb_en),
-    .cap_wb_rd       (cap_wb_rd),
+    .reg_write       (reg_write),
     .cap_dmem_valid  (cap_dmem_valid),
     .cap_dmem_write  (cap_dmem_write),
     .old_valid       (old_valid),

@@ -26,7 +26,7 @@ module apron_packer_sva #(
     input wire [       XLEN-1:0] ev_wb_data,
     input wire                   ev_redirect,
     input wire                   ev_untracked,
-    input wire [            6:0] cycle_class,
+    input wire [            7:0] cycle_class,
     input wire                   cycle_underrun,
     input wire [       XLEN-1:0] cycle_pc,
     input wire [           31:0] cycle_instr,
@@ -58,13 +58,13 @@ module apron_packer_sva #(
   logic       stage_active;
   logic       stage_ev_valid;
   logic       stage_ev_killed;
-  logic [6:0] stage_class;
+  logic [7:0] stage_class;
   always @(posedge clk) begin
     if (!rst_n) begin
       stage_active    <= 1'b0;
       stage_ev_valid  <= 1'b0;
       stage_ev_killed <= 1'b0;
-      stage_class     <= 7'd0;
+      stage_class     <= 8'd0;
     end else begin
       stage_active    <= check_active;
       stage_ev_valid  <= ev_valid;
@@ -73,7 +73,7 @@ module apron_packer_sva #(
     end
   end
   wire event_record = stage_active && ((stage_ev_valid && (!stage_ev_killed || mode_trace_killed))
-      || (mode_viol_records && (stage_class != 7'd0)));
+      || (mode_viol_records && (stage_class != 8'd0)));
   wire extension_due = stage_active && delta_sat && !drops_pending && !event_record;
   wire cycle_record = event_record || extension_due;
 
@@ -238,9 +238,20 @@ module apron_packer_sva #(
       (fifo_wr_data[15:4] == 12'd0) && (fifo_wr_data[RecordTop-1:32] == '0))
   else $error("packer: EXTENSION with DELTA other than DELTA_MAX or nonzero fields");
 
-  a_header_bit15 :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_wr_en |-> !fifo_wr_data[15])
-  else $error("packer: record bit 15 set");
+  // Header with the eight-bit CLASS in [11:4]: the completion flags WB, REDIRECT and UNTRACKED
+  // ([15:13]) ride only on RETIRE and KILLED records.
+  a_completion_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_wr_en &&
+      (wr_type != `APRON_REC_RETIRE) && (wr_type != `APRON_REC_KILLED) |->
+      fifo_wr_data[15:13] == 3'd0)
+  else $error("packer: WB, REDIRECT or UNTRACKED set on a type %0d record", wr_type);
+
+  a_violation_class :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_wr_en &&
+      (wr_type == `APRON_REC_VIOLATION) |-> (fifo_wr_data[11:4] == stage_class) &&
+      (stage_class != 8'd0))
+  else
+    $error("packer: VIOLATION record CLASS %0h, stage class %0h", fifo_wr_data[11:4], stage_class);
 
   generate
     if (TDATA_WIDTH > RecordTop) begin : g_upper_zero

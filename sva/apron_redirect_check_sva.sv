@@ -1,5 +1,6 @@
-// Bound checker of apron_redirect_check: redirect window, PC sequence cases (a) to (e) and the
-// expected PC register, written from doc/spec.rst, "Violation classes".
+// Bound checker of apron_redirect_check: redirect window with the reported redirecting
+// instruction, PC sequence cases (a) to (e) against the stored static target, and the expected
+// PC register, written from doc/spec.rst, "Violation classes".
 `include "apron_defs.vh"
 
 module apron_redirect_check_sva #(
@@ -23,9 +24,11 @@ module apron_redirect_check_sva #(
     input logic                     comp_tracked,
     input logic                     comp_wrong,
     input logic [         XLEN-1:0] comp_pc,
-    input logic [             31:0] comp_instr,
     input logic [`APRON_KIND_W-1:0] comp_kind,
-    input logic [             20:0] head_offset,
+    input logic [         XLEN-1:0] comp_static_target,
+    input logic                     comp_offset_is_4,
+    input logic [         XLEN-1:0] ev_pc,
+    input logic [             31:0] ev_instr,
     input logic                     redirect_miss_flag,
     input logic [         XLEN-1:0] miss_pc,
     input logic [             31:0] miss_instr,
@@ -35,7 +38,6 @@ module apron_redirect_check_sva #(
 );
   localparam logic [XLEN-1:0] Four = XLEN'(4);
 
-  wire [XLEN-1:0] static_target = comp_pc + {{(XLEN - 21) {head_offset[20]}}, head_offset};
   wire right_retire = comp_valid && comp_tracked && !comp_wrong && !cap_exec_kill;
   wire right_killed = comp_valid && comp_tracked && !comp_wrong && cap_exec_kill;
   wire wrong_retire = comp_valid && comp_tracked && comp_wrong && !cap_exec_kill;
@@ -44,9 +46,9 @@ module apron_redirect_check_sva #(
   wire case_a = right_retire && expected_pc_valid && (comp_pc != expected_pc);
   wire case_d = right_retire && cap_exec_redirect && (comp_kind == `APRON_KIND_BRANCH ||
                                                       comp_kind == `APRON_KIND_JAL) &&
-      (cap_exec_target != static_target);
+      (cap_exec_target != comp_static_target);
   wire case_e = right_retire && !cap_exec_redirect && (comp_kind == `APRON_KIND_JAL) &&
-      ({{(XLEN - 21) {head_offset[20]}}, head_offset} != Four);
+      !comp_offset_is_4;
 
   // ---------------------------------------------------------------- observer of the window
   // Tracks the open window from the spec's rules, to check when a miss must or must not be
@@ -55,6 +57,8 @@ module apron_redirect_check_sva #(
   logic [1:0] window_age;
   logic [EPOCH_W-1:0] window_epoch;
   logic [XLEN-1:0] window_target;
+  logic [XLEN-1:0] window_pc;
+  logic [31:0] window_instr;
   logic never_set;
 
   wire [EPOCH_W-1:0] new_epoch = mon_epoch + 1'b1;
@@ -75,6 +79,8 @@ module apron_redirect_check_sva #(
         window_age    <= 2'd1;
         window_epoch  <= new_epoch;
         window_target <= cap_exec_target;
+        window_pc     <= ev_pc;
+        window_instr  <= ev_instr;
       end else if (window_open) begin
         window_open <= !old_fetch && (window_age != 2'(REDIRECT_LAT));
         window_age  <= window_age + 2'd1;
@@ -112,6 +118,20 @@ module apron_redirect_check_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       check_active && !rp_redirect && window_open && (old_fetch ? (cap_fetch_pc == window_target)
       : (window_age != 2'(REDIRECT_LAT))) |-> !redirect_miss_flag);
+
+  // The reported instruction: the open window's when it fails (also when both fail), else the
+  // redirecting instruction of this cycle as the retire unit reports it.
+  wire old_fails = check_active && window_open &&
+      (old_fetch ? (cap_fetch_pc != window_target) : ((window_age == 2'(REDIRECT_LAT)) ||
+                                                      rp_redirect));
+  a_miss_id_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      old_fails |-> miss_pc == window_pc && miss_instr == window_instr);
+
+  a_miss_id_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_active && !old_fails && new_fetch && (cap_fetch_pc != cap_exec_target)
+      |-> miss_pc == ev_pc && miss_instr == ev_instr);
 
   a_pcseq_exact :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,5 +1,6 @@
 // Bound checker of apron_scoreboard: slot accounting, the untracked mode, completion and
-// underrun consistency, and nothing flagged in inactive cycles.
+// underrun consistency, nothing flagged in inactive cycles, and the static target of a
+// same-cycle insert taken from the issue path.
 `include "apron_defs.vh"
 module apron_scoreboard_sva #(
     parameter integer XLEN    = 32,
@@ -11,12 +12,16 @@ module apron_scoreboard_sva #(
     input wire                         rst_n,
     input wire                         check_active,
     input wire                         cap_decode_fire,
+    input wire [             XLEN-1:0] cap_decode_pc,
+    input wire [                 20:0] dec_offset,
     input wire                         cap_exec_fire,
     input wire                         cap_exec_kill,
     input wire                         cap_exec_redirect,
     input wire                         comp_valid,
     input wire                         comp_tracked,
     input wire                         comp_wrong,
+    input wire [             XLEN-1:0] comp_static_target,
+    input wire                         comp_offset_is_4,
     input wire                         old_valid,
     input wire                         rp_redirect,
     input wire                         raw_flag,
@@ -182,6 +187,15 @@ module apron_scoreboard_sva #(
   cover property (@(posedge clk) disable iff (!rst_n)
       check_active && inflight_count == InflightFull && cap_decode_fire && cap_exec_fire);
 
+  // A completion with nothing stored at the start of the cycle is the same-cycle insert: its
+  // static target is the issue-path sum.
+  a_insert_static_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comp_valid && comp_tracked && (slot_valid == '0) |->
+      comp_static_target == cap_decode_pc + {{(XLEN - 21) {dec_offset[20]}}, dec_offset} &&
+      comp_offset_is_4 == (dec_offset == 21'd4))
+  else $error("scoreboard: static target of a same-cycle insert is not pc + dec_offset");
+
 endmodule
 
 bind apron_scoreboard apron_scoreboard_sva #(
@@ -190,22 +204,26 @@ bind apron_scoreboard apron_scoreboard_sva #(
     .BYPASS (BYPASS),
     .EPOCH_W(EPOCH_W)
 ) u_apron_scoreboard_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .check_active     (check_active),
-    .cap_decode_fire  (cap_decode_fire),
-    .cap_exec_fire    (cap_exec_fire),
-    .cap_exec_kill    (cap_exec_kill),
-    .cap_exec_redirect(cap_exec_redirect),
-    .comp_valid       (comp_valid),
-    .comp_tracked     (comp_tracked),
-    .comp_wrong       (comp_wrong),
-    .old_valid        (old_valid),
-    .rp_redirect      (rp_redirect),
-    .raw_flag         (raw_flag),
-    .overrun_flag     (overrun_flag),
-    .underrun_flag    (underrun_flag),
-    .untracked_mode   (untracked_mode),
-    .inflight_count   (inflight_count),
-    .slot_valid       (slot_valid_reg)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .check_active      (check_active),
+    .cap_decode_fire   (cap_decode_fire),
+    .cap_decode_pc     (cap_decode_pc),
+    .dec_offset        (dec_offset),
+    .cap_exec_fire     (cap_exec_fire),
+    .cap_exec_kill     (cap_exec_kill),
+    .cap_exec_redirect (cap_exec_redirect),
+    .comp_valid        (comp_valid),
+    .comp_tracked      (comp_tracked),
+    .comp_wrong        (comp_wrong),
+    .comp_static_target(comp_static_target),
+    .comp_offset_is_4  (comp_offset_is_4),
+    .old_valid         (old_valid),
+    .rp_redirect       (rp_redirect),
+    .raw_flag          (raw_flag),
+    .overrun_flag      (overrun_flag),
+    .underrun_flag     (underrun_flag),
+    .untracked_mode    (untracked_mode),
+    .inflight_count    (inflight_count),
+    .slot_valid        (slot_valid_reg)
 );

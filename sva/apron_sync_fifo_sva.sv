@@ -1,5 +1,6 @@
-// Bound checker for apron_sync_fifo: no write without room, level within DEPTH, level
-// following writes, reads and the write-through path, and the room and valid rules.
+// Bound checker for apron_sync_fifo: no write without room, level within DEPTH (FIFO_DEPTH + 1
+// at the top level), level following writes, reads and the write-through path, and room and
+// full from the level register alone, never from rd_ready (the stream's tready).
 module apron_sync_fifo_sva #(
     parameter integer WIDTH = 129,
     parameter integer DEPTH = 16
@@ -31,9 +32,17 @@ module apron_sync_fifo_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) 32'(level) <= DEPTH)
   else $error("sync_fifo: level %0d above DEPTH %0d", level, DEPTH);
 
+  // Room is decided from registers only: in the same cycle it does not depend on rd_ready.
   a_room_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_room == ((32'(level) < DEPTH) || rd_ready))
+  assert property (@(posedge clk) disable iff (!rst_n) wr_room == (32'(level) < DEPTH))
   else $error("sync_fifo: wr_room %0b at level %0d rd_ready %0b", wr_room, level, rd_ready);
+
+  a_room_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> $stable(wr_room) || $changed(level))
+  else $error("sync_fifo: wr_room changed with the level held");
+
+  c_full_with_read :
+  cover property (@(posedge clk) disable iff (!rst_n) full && rd_ready);
 
   a_full_rule :
   assert property (@(posedge clk) disable iff (!rst_n) full == (32'(level) == DEPTH))

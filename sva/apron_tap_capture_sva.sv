@@ -1,5 +1,5 @@
 // Bound checker of apron_tap_capture: every capture pin is its tap pin one cycle later, and a
-// reset clears the valid, fire, enable and pipe_empty bits.
+// reset clears the valid, fire, enable and pipe_empty bits and cap_trig_in.
 module apron_tap_capture_sva #(
     parameter integer XLEN    = 32,
     parameter integer EPOCH_W = 1
@@ -23,6 +23,7 @@ module apron_tap_capture_sva #(
     input wire               tap_dmem_valid,
     input wire               tap_dmem_write,
     input wire               tap_pipe_empty,
+    input wire               trig_in,
     input wire               cap_fetch_valid,
     input wire [   XLEN-1:0] cap_fetch_pc,
     input wire [EPOCH_W-1:0] cap_fetch_epoch,
@@ -39,11 +40,12 @@ module apron_tap_capture_sva #(
     input wire [   XLEN-1:0] cap_wb_data,
     input wire               cap_dmem_valid,
     input wire               cap_dmem_write,
-    input wire               cap_pipe_empty
+    input wire               cap_pipe_empty,
+    input wire               cap_trig_in
 );
 
   // The whole tap as one vector, so one property covers every pin.
-  wire [3*XLEN+32+2*EPOCH_W+XLEN+5+9-1:0] tap_all = {
+  wire [3*XLEN+32+2*EPOCH_W+XLEN+5+10-1:0] tap_all = {
     tap_fetch_valid,
     tap_fetch_pc,
     tap_fetch_epoch,
@@ -60,9 +62,10 @@ module apron_tap_capture_sva #(
     tap_wb_data,
     tap_dmem_valid,
     tap_dmem_write,
-    tap_pipe_empty
+    tap_pipe_empty,
+    trig_in
   };
-  wire [3*XLEN+32+2*EPOCH_W+XLEN+5+9-1:0] cap_all = {
+  wire [3*XLEN+32+2*EPOCH_W+XLEN+5+10-1:0] cap_all = {
     cap_fetch_valid,
     cap_fetch_pc,
     cap_fetch_epoch,
@@ -79,13 +82,26 @@ module apron_tap_capture_sva #(
     cap_wb_data,
     cap_dmem_valid,
     cap_dmem_write,
-    cap_pipe_empty
+    cap_pipe_empty,
+    cap_trig_in
   };
-  wire [5:0] tap_control = {
-    tap_fetch_valid, tap_decode_fire, tap_exec_fire, tap_wb_en, tap_dmem_valid, tap_pipe_empty
+  wire [6:0] tap_control = {
+    tap_fetch_valid,
+    tap_decode_fire,
+    tap_exec_fire,
+    tap_wb_en,
+    tap_dmem_valid,
+    tap_pipe_empty,
+    trig_in
   };
-  wire [5:0] cap_control = {
-    cap_fetch_valid, cap_decode_fire, cap_exec_fire, cap_wb_en, cap_dmem_valid, cap_pipe_empty
+  wire [6:0] cap_control = {
+    cap_fetch_valid,
+    cap_decode_fire,
+    cap_exec_fire,
+    cap_wb_en,
+    cap_dmem_valid,
+    cap_pipe_empty,
+    cap_trig_in
   };
 
   // One-cycle delay of every pin outside reset.
@@ -100,11 +116,11 @@ module apron_tap_capture_sva #(
 
   // A reset edge leaves the control bits 0; deliberately not disabled by reset.
   property p_control_reset;
-    @(posedge clk) !rst_n |=> (cap_control == 6'd0);
+    @(posedge clk) !rst_n |=> (cap_control == 7'd0);
   endproperty
   a_control_reset :
   assert property (p_control_reset)
-  else $error("tap_capture: a valid, fire, enable or pipe_empty bit is not 0 after reset");
+  else $error("tap_capture: a valid, fire, enable, pipe_empty or trig_in bit is not 0 after reset");
 
   // The control bits never show a value the tap did not have, even across reset.
   property p_control_known;
@@ -144,6 +160,7 @@ bind apron_tap_capture apron_tap_capture_sva #(
     .tap_dmem_valid   (tap_dmem_valid),
     .tap_dmem_write   (tap_dmem_write),
     .tap_pipe_empty   (tap_pipe_empty),
+    .trig_in          (trig_in),
     .cap_fetch_valid  (cap_fetch_valid),
     .cap_fetch_pc     (cap_fetch_pc),
     .cap_fetch_epoch  (cap_fetch_epoch),
@@ -160,5 +177,6 @@ bind apron_tap_capture apron_tap_capture_sva #(
     .cap_wb_data      (cap_wb_data),
     .cap_dmem_valid   (cap_dmem_valid),
     .cap_dmem_write   (cap_dmem_write),
-    .cap_pipe_empty   (cap_pipe_empty)
+    .cap_pipe_empty   (cap_pipe_empty),
+    .cap_trig_in      (cap_trig_in)
 );

@@ -1,6 +1,7 @@
 // Bound checker of apron_viol_capture: masked class vector, registered pulse and trigger,
-// offender priority, first capture held until clear, sticky bits, saturating counters and
-// the interrupt status, written from doc/spec.rst, "Violation capture, interrupt and trigger".
+// offender priority, first capture held until clear, the cross-trigger (a freeze trigger
+// that never writes the capture), sticky bits, saturating counters and the interrupt status,
+// written from doc/spec.rst, "Violation capture, interrupt and trigger".
 `include "apron_defs.vh"
 
 module apron_viol_capture_sva #(
@@ -16,19 +17,20 @@ module apron_viol_capture_sva #(
     input logic                             pcseq_flag,
     input logic                             orphan_flag,
     input logic                             overrun_flag,
+    input logic                             lost_wb_flag,
     input logic                             underrun_flag,
     input logic [                 XLEN-1:0] issue_pc,
     input logic [                     31:0] issue_instr,
-    input logic                             comp_valid,
-    input logic [                 XLEN-1:0] comp_pc,
-    input logic [                     31:0] comp_instr,
+    input logic [                 XLEN-1:0] ev_pc,
+    input logic [                     31:0] ev_instr,
     input logic [                 XLEN-1:0] old_pc,
     input logic [                     31:0] old_instr,
     input logic [                 XLEN-1:0] miss_pc,
     input logic [                     31:0] miss_instr,
-    input logic [                 XLEN-1:0] expected_pc,
     input logic [                     63:0] cycle_count,
     input logic [   `APRON_NUM_CLASSES-1:0] mode_class_en,
+    input logic                             mode_trig_in_en,
+    input logic                             cap_trig_in,
     input logic                             ctrl_clear_capture,
     input logic                             ctrl_clear_counters,
     input logic [   `APRON_NUM_CLASSES-1:0] sticky_clear,
@@ -42,7 +44,7 @@ module apron_viol_capture_sva #(
     input logic                             cycle_underrun,
     input logic [                 XLEN-1:0] cycle_pc,
     input logic [                     31:0] cycle_instr,
-    input logic                             trigger_now,
+    input logic                             freeze_trigger,
     input logic                             trigger,
     input logic                             cap_valid,
     input logic [                     63:0] cap_cycle,
@@ -57,6 +59,7 @@ module apron_viol_capture_sva #(
     input logic                             irq
 );
   wire [`APRON_NUM_CLASSES-1:0] raised = {
+    lost_wb_flag,
     overrun_flag | underrun_flag,
     orphan_flag,
     pcseq_flag,
@@ -66,6 +69,10 @@ module apron_viol_capture_sva #(
     raw_flag
   };
   wire [`APRON_NUM_CLASSES-1:0] want_class = check_active ? (raised & mode_class_en) : '0;
+  // The violation trigger (first enabled violation while nothing is captured) and the
+  // cross-trigger (an active cycle with trig_in and TRIG_IN_EN).
+  wire violation_trigger = (cycle_class != '0) && !cap_valid;
+  wire cross_trigger = check_active && cap_trig_in && mode_trig_in_en;
 
   // Offender of the lowest-numbered class in the vector (table "Violation classes").
   logic [XLEN-1:0] want_pc;
@@ -74,14 +81,14 @@ module apron_viol_capture_sva #(
     want_pc = '0;
     want_instr = '0;
     if (cycle_class[`APRON_CLASS_RAW]) {want_pc, want_instr} = {issue_pc, issue_instr};
-    else if (cycle_class[`APRON_CLASS_STALE_REG]) {want_pc, want_instr} = {comp_pc, comp_instr};
+    else if (cycle_class[`APRON_CLASS_STALE_REG]) {want_pc, want_instr} = {ev_pc, ev_instr};
     else if (cycle_class[`APRON_CLASS_STALE_MEM]) {want_pc, want_instr} = {old_pc, old_instr};
     else if (cycle_class[`APRON_CLASS_REDIRECT]) {want_pc, want_instr} = {miss_pc, miss_instr};
-    else if (cycle_class[`APRON_CLASS_PCSEQ]) {want_pc, want_instr} = {comp_pc, comp_instr};
-    else if (cycle_class[`APRON_CLASS_ORPHAN])
-      {want_pc, want_instr} = comp_valid ? {comp_pc, comp_instr} : {expected_pc, 32'd0};
+    else if (cycle_class[`APRON_CLASS_PCSEQ]) {want_pc, want_instr} = {ev_pc, ev_instr};
+    else if (cycle_class[`APRON_CLASS_ORPHAN]) {want_pc, want_instr} = {ev_pc, ev_instr};
     else if (cycle_class[`APRON_CLASS_OVERRUN])
-      {want_pc, want_instr} = overrun_flag ? {issue_pc, issue_instr} : {expected_pc, 32'd0};
+      {want_pc, want_instr} = overrun_flag ? {issue_pc, issue_instr} : {ev_pc, ev_instr};
+    else if (cycle_class[`APRON_CLASS_LOST_WB]) {want_pc, want_instr} = {ev_pc, ev_instr};
   end
 
   // ---------------------------------------------------------------- this cycle
@@ -96,26 +103,25 @@ module apron_viol_capture_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cycle_class != '0 |-> cycle_pc == want_pc && cycle_instr == want_instr);
 
-  a_trigger_now :
+  a_freeze_trigger :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trigger_now == ((cycle_class != '0) && !cap_valid));
+      freeze_trigger == (violation_trigger || cross_trigger));
 
   // ---------------------------------------------------------------- registered outputs
-  a_pulse_spare_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) !violation_pulse[`APRON_CLASS_W-1]);
-
   a_pulse_registered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      1'b1 |=> violation_pulse[`APRON_NUM_CLASSES-1:0] == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> violation_pulse == $past(
       cycle_class
   ));
 
+  // trigger is the violation trigger alone: a cross-trigger never pulses it.
   a_trigger_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> trigger == $past(trigger_now));
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> trigger == $past(
+      violation_trigger
+  ));
 
   a_capture_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trigger_now |=> cap_valid && cap_cycle == $past(
+      violation_trigger |=> cap_valid && cap_cycle == $past(
       cycle_count
   ) && cap_pc == $past(
       cycle_pc
@@ -146,7 +152,26 @@ module apron_viol_capture_sva #(
       ctrl_clear_capture && cycle_class == '0 |=> !cap_valid);
 
   a_capture_not_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) !cap_valid && !trigger_now |=> !cap_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cap_valid && !violation_trigger |=> !cap_valid);
+
+  // The cross-trigger never writes the capture registers: without a violation trigger and
+  // a clear, every capture register holds, whatever trig_in does.
+  a_cross_never_captures :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !violation_trigger && !ctrl_clear_capture |=> $stable(
+      cap_valid
+  ) && $stable(
+      cap_cycle
+  ) && $stable(
+      cap_pc
+  ) && $stable(
+      cap_instr
+  ) && $stable(
+      cap_class
+  ) && $stable(
+      cap_underrun
+  ));
 
   a_sticky_classes :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> sticky_classes == (($past(
@@ -172,11 +197,13 @@ module apron_viol_capture_sva #(
   ) & ~$past(
       irq_clear
   )) | {$past(
+      cross_trigger
+  ), $past(
       frozen_event
   ), $past(
       drop_event
   ), $past(
-      trigger_now
+      violation_trigger
   )}));
 
   a_irq :
@@ -209,6 +236,12 @@ module apron_viol_capture_sva #(
 
   a_counters :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> class_counts == want_counts);
+
+  c_cross_trigger :
+  cover property (@(posedge clk) disable iff (!rst_n) cross_trigger && !violation_trigger);
+  c_lost_wb_capture :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      violation_trigger && (cycle_class == (8'd1 << `APRON_CLASS_LOST_WB)));
 
 endmodule
 

@@ -1,5 +1,6 @@
 // Unit test of apron_arm_ctrl against a reference of the arming rules: OFF, WAIT_EMPTY, ARMED,
-// FROZEN; the arming cycle, disable, re-enable, the post-trigger freeze and the session end.
+// FROZEN; the arming cycle, disable, re-enable, the post-trigger freeze (started by the first
+// freeze trigger of a session, violation or cross-trigger) and the session end.
 `include "apron_defs.vh"
 module tb_arm_ctrl;
   localparam int WatchdogCycles = 400000;
@@ -11,7 +12,7 @@ module tb_arm_ctrl;
   logic [              15:0] mode_post_count = 16'd0;
   logic                      cap_pipe_empty = 1'b0;
   logic                      trace_start_ok = 1'b1;
-  logic                      trigger_now = 1'b0;
+  logic                      freeze_trigger = 1'b0;
   logic [`APRON_STATE_W-1:0] arm_state;
   logic                      check_active;
   logic                      arm_start;
@@ -27,7 +28,7 @@ module tb_arm_ctrl;
       .mode_post_count(mode_post_count),
       .cap_pipe_empty (cap_pipe_empty),
       .trace_start_ok (trace_start_ok),
-      .trigger_now    (trigger_now),
+      .freeze_trigger (freeze_trigger),
       .arm_state      (arm_state),
       .check_active   (check_active),
       .arm_start      (arm_start),
@@ -92,7 +93,7 @@ module tb_arm_ctrl;
   function automatic void compare(string signal_name, logic [31:0] expected_value,
                                   logic [31:0] got_value);
     report::check(cycle, signal_name, expected_value, got_value, ref_state, ctrl_enable,
-                  cap_pipe_empty, trace_start_ok, trigger_now);
+                  cap_pipe_empty, trace_start_ok, freeze_trigger);
   endfunction
 
   // One cycle: inputs are already driven; compare with the reference, then advance it.
@@ -124,7 +125,7 @@ module tb_arm_ctrl;
         end else begin
           next_count_left = ref_count_left - 1;
         end
-      end else if (trigger_now && mode_freeze_en) begin
+      end else if (freeze_trigger && mode_freeze_en) begin
         if (mode_post_count == 16'd0) freeze_now = 1'b1;
         else begin
           next_counting   = 1'b1;
@@ -175,7 +176,7 @@ module tb_arm_ctrl;
     ctrl_enable = next_enable;
     cap_pipe_empty = next_pipe_empty;
     trace_start_ok = next_start_ok;
-    trigger_now = next_trigger;
+    freeze_trigger = next_trigger;
     #1;
     evaluate_cycle();
     // Cycle 0 is the first cycle after a reset.
@@ -346,6 +347,29 @@ module tb_arm_ctrl;
     step(1, 1, 1, 0);
     step(1, 1, 1, 0);
     expect_now(`APRON_ST_ARMED, 1, 0, "armed again after reset");
+    // Later freeze triggers (cross-triggers repeating, or a violation trigger after a
+    // cross-trigger) do not move the freeze point.
+    disable_and_set(1'b1, 16'd5);
+    step(1, 1, 1, 1);  // a trigger in OFF: ignored
+    step(1, 0, 1, 1);  // a trigger in WAIT_EMPTY outside the arming cycle: ignored
+    step(1, 1, 0, 1);  // and with start_ok low: still not an arming cycle
+    expect_now(`APRON_ST_WAIT_EMPTY, 0, 0, "trigger outside an active cycle");
+    step(1, 1, 1, 0);
+    expect_now(`APRON_ST_WAIT_EMPTY, 1, 1, "arming after ignored triggers");
+    repeat (3) step(1, 0, 1, 0);
+    expect_now(`APRON_ST_ARMED, 1, 0, "not frozen by triggers outside active cycles");
+    step(1, 0, 1, 1);
+    for (int k = 0; k < 5; k++) begin
+      step(1, chance(50), 1, 1);
+      expect_now(`APRON_ST_ARMED, 1, 0, "post-trigger cycle with a repeated trigger");
+    end
+    step(1, 1, 1, 1);
+    expect_now(`APRON_ST_FROZEN, 0, 0, "frozen at the first trigger's point");
+    compare("directed: frozen_event, repeated triggers", 1, 32'(frozen_event));
+    repeat (3) begin
+      step(1, 1, 1, 1);
+      expect_now(`APRON_ST_FROZEN, 0, 0, "triggers in FROZEN ignored");
+    end
     // A long freeze count, to cover a count wider than a few bits.
     disable_and_set(1'b1, 16'd300);
     step(1, 1, 1, 0);
@@ -364,19 +388,20 @@ module tb_arm_ctrl;
       if (disable_left > 0) disable_left--;
       else if (chance(2)) disable_left = 1 + int'(rng_next() % 6);
       enable  = (disable_left == 0);
-      // The trigger comes only in active cycles and not during a running freeze count.
-      trigger = chance(4) && !ref_counting;
+      // Freeze triggers come in any cycle: a cross-trigger may repeat during a running count,
+      // and one outside an active cycle is bad input that must be ignored.
+      trigger = chance(4);
       if (rng_next() % 1500 == 0) begin
         apply_reset(1 + int'(rng_next() % 3));
       end
       begin
         logic pipe_empty, start_ok;
         pipe_empty = chance(empty_percent);
-        start_ok = chance(80);
-        // The trigger input is only meaningful in an active cycle: the capture unit raises it
-        // there.
-        trigger = trigger && ((ref_state == `APRON_ST_ARMED) ||
-                              (ref_state == `APRON_ST_WAIT_EMPTY && enable && pipe_empty && start_ok));
+        start_ok   = chance(80);
+        // Mostly in active cycles, as the capture unit raises it; sometimes anywhere.
+        if (!chance(20))
+          trigger = trigger && ((ref_state == `APRON_ST_ARMED) ||
+                                (ref_state == `APRON_ST_WAIT_EMPTY && enable && pipe_empty && start_ok));
         drive_cycle(1'b0, enable, pipe_empty, start_ok, trigger);
       end
       // MODE changes only while disabled and OFF (already OFF in the cycle just checked, so no

@@ -9,10 +9,15 @@ module tb_axil_regs #(
     parameter integer XLEN = 32
 );
   localparam integer WatchdogCycles = 600000;
-  localparam integer NumClasses = `APRON_NUM_CLASSES;
-  // Any parameter word will do; these are the defaults (and the largest corner at XLEN 64).
-  localparam logic [31:0] ParamWord = (XLEN == 64) ? 32'h0008_3D21 : 32'h0004_0848;
-  localparam logic [31:0] ModeMask = 32'hFFFF_F77F;
+  // Eight classes (LOST_WB in bit 7) and four interrupt bits (TRIG_IN in bit 3).
+  localparam integer NumClasses = 8;
+  localparam integer IrqW = 4;
+  // Any parameter word will do; these are the defaults, and at XLEN 64 the largest corner
+  // with EXT_TIMEBASE (bit 20).
+  localparam logic [31:0] ParamWord = (XLEN == 64) ? 32'h0018_3D21 : 32'h0004_0848;
+  // Every MODE bit is a field: [7:0] CLASS_EN, 8, 9, 10, 11 TRIG_IN_EN, [15:12], [31:16].
+  localparam logic [31:0] ModeMask = 32'hFFFF_FFFF;
+  localparam logic [31:0] ModeReset = 32'h0000_02FF;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -54,14 +59,16 @@ module tb_axil_regs #(
   wire ctrl_enable;
   wire ctrl_clear_capture;
   wire ctrl_clear_counters;
+  wire ctrl_clear_ts_step;
   wire [NumClasses-1:0] mode_class_en;
   wire mode_trace_killed;
   wire mode_viol_records;
   wire mode_freeze_en;
+  wire mode_trig_in_en;
   wire [3:0] mode_packet_log2;
   wire [15:0] mode_post_count;
-  wire [`APRON_IRQ_W-1:0] irq_enable;
-  wire [`APRON_IRQ_W-1:0] irq_clear;
+  wire [IrqW-1:0] irq_enable;
+  wire [IrqW-1:0] irq_clear;
   wire [NumClasses-1:0] sticky_clear;
   wire sticky_underrun_clear;
   logic [`APRON_STATE_W-1:0] arm_state = '0;
@@ -69,6 +76,7 @@ module tb_axil_regs #(
   logic drops_pending = 1'b0;
   logic [5:0] fifo_level = '0;
   logic [`APRON_INFLIGHT_W-1:0] inflight_count = '0;
+  logic ts_step_err = 1'b0;
   logic cap_valid = 1'b0;
   logic [63:0] cap_cycle = '0;
   logic [XLEN-1:0] cap_pc = '0;
@@ -78,7 +86,7 @@ module tb_axil_regs #(
   logic [NumClasses-1:0] sticky_classes = '0;
   logic sticky_underrun = 1'b0;
   logic [NumClasses*32-1:0] class_counts = '0;
-  logic [`APRON_IRQ_W-1:0] irq_status = '0;
+  logic [IrqW-1:0] irq_status = '0;
   wire [63:0] cycle_count;
   logic retire_inc = 1'b0;
   logic drop_inc = 1'b0;
@@ -135,10 +143,12 @@ module tb_axil_regs #(
       .ctrl_enable          (ctrl_enable),
       .ctrl_clear_capture   (ctrl_clear_capture),
       .ctrl_clear_counters  (ctrl_clear_counters),
+      .ctrl_clear_ts_step   (ctrl_clear_ts_step),
       .mode_class_en        (mode_class_en),
       .mode_trace_killed    (mode_trace_killed),
       .mode_viol_records    (mode_viol_records),
       .mode_freeze_en       (mode_freeze_en),
+      .mode_trig_in_en      (mode_trig_in_en),
       .mode_packet_log2     (mode_packet_log2),
       .mode_post_count      (mode_post_count),
       .irq_enable           (irq_enable),
@@ -150,6 +160,7 @@ module tb_axil_regs #(
       .drops_pending        (drops_pending),
       .fifo_level           (fifo_level),
       .inflight_count       (inflight_count),
+      .ts_step_err          (ts_step_err),
       .cap_valid            (cap_valid),
       .cap_cycle            (cap_cycle),
       .cap_pc               (cap_pc),
@@ -220,7 +231,8 @@ module tb_axil_regs #(
   function automatic bit is_mapped(input logic [11:0] addr);
     logic [11:0] word_addr;
     word_addr = {addr[11:2], 2'b00};
-    if (word_addr >= `APRON_REG_CLASS_COUNT0 && word_addr <= `APRON_REG_CLASS_COUNT0 + 12'h018)
+    // CLASS_COUNT0 .. CLASS_COUNT7 (0x060 .. 0x07C).
+    if (word_addr >= `APRON_REG_CLASS_COUNT0 && word_addr <= `APRON_REG_CLASS_COUNT0 + 12'h01C)
       return 1'b1;
     if (word_addr >= `APRON_REG_CYCLE_LO && word_addr <= `APRON_REG_RECORDS_HI) return 1'b1;
     case (word_addr)
@@ -256,7 +268,7 @@ module tb_axil_regs #(
   logic [1:0] ref_r_resp;
   logic ref_enable;
   logic [31:0] ref_mode;
-  logic [`APRON_IRQ_W-1:0] ref_irq_enable;
+  logic [IrqW-1:0] ref_irq_enable;
   logic [63:0] ref_retired;
   logic [63:0] ref_dropped;
   logic [63:0] ref_records;
@@ -271,7 +283,7 @@ module tb_axil_regs #(
     ref_b_valid = 1'b0;
     ref_r_valid = 1'b0;
     ref_enable = 1'b1;
-    ref_mode = `APRON_MODE_RESET;
+    ref_mode = ModeReset;
     ref_irq_enable = '0;
     ref_retired = '0;
     ref_dropped = '0;
@@ -300,7 +312,8 @@ module tb_axil_regs #(
       inflight_count,
       2'd0,
       fifo_level,
-      2'd0,
+      1'b0,
+      ts_step_err,
       cap_valid,
       drops_pending,
       sticky_classes[`APRON_CLASS_OVERRUN],
@@ -324,7 +337,7 @@ module tb_axil_regs #(
     end
     snap_index = snap_of_high(word_addr);
     if (snap_index >= 0) data = ref_snap[snap_index];
-    if (word_addr >= `APRON_REG_CLASS_COUNT0 && word_addr <= `APRON_REG_CLASS_COUNT0 + 12'h018)
+    if (word_addr >= `APRON_REG_CLASS_COUNT0 && word_addr <= `APRON_REG_CLASS_COUNT0 + 12'h01C)
       data = class_counts[(word_addr-`APRON_REG_CLASS_COUNT0)*8+:32];
     case (word_addr)
       `APRON_REG_ID: data = `APRON_ID_VALUE;
@@ -333,11 +346,11 @@ module tb_axil_regs #(
       `APRON_REG_CTRL: data = {31'd0, ref_enable};
       `APRON_REG_MODE: data = ref_mode;
       `APRON_REG_STATUS: data = status_word();
-      `APRON_REG_IRQ_ENABLE: data = {29'd0, ref_irq_enable};
-      `APRON_REG_IRQ_STATUS: data = {29'd0, irq_status};
+      `APRON_REG_IRQ_ENABLE: data = {28'd0, ref_irq_enable};
+      `APRON_REG_IRQ_STATUS: data = {28'd0, irq_status};
       `APRON_REG_CAP_INSTR: data = cap_instr;
-      `APRON_REG_CAP_CLASS: data = {23'd0, cap_underrun, 1'b0, cap_class};
-      `APRON_REG_STICKY: data = {23'd0, sticky_underrun, 1'b0, sticky_classes};
+      `APRON_REG_CAP_CLASS: data = {23'd0, cap_underrun, cap_class};
+      `APRON_REG_STICKY: data = {23'd0, sticky_underrun, sticky_classes};
       default: ;
     endcase
   endtask
@@ -375,7 +388,8 @@ module tb_axil_regs #(
     logic [11:0] write_word;
     logic want_clear_capture;
     logic want_clear_counters;
-    logic [`APRON_IRQ_W-1:0] want_irq_clear;
+    logic want_clear_ts_step;
+    logic [IrqW-1:0] want_irq_clear;
     logic [NumClasses-1:0] want_sticky_clear;
     logic want_sticky_underrun_clear;
     integer snap_index;
@@ -403,16 +417,15 @@ module tb_axil_regs #(
       if (ref_r_valid && s_axil_rresp !== ref_r_resp)
         fail("s_axil_rresp", 64'(ref_r_resp), 64'(s_axil_rresp));
       if (ctrl_enable !== ref_enable) fail("ctrl_enable", 64'(ref_enable), 64'(ctrl_enable));
-      if ({mode_post_count, mode_packet_log2, 1'b0, mode_freeze_en, mode_viol_records,
-           mode_trace_killed, 1'b0, mode_class_en} !== ref_mode)
+      if ({mode_post_count, mode_packet_log2, mode_trig_in_en, mode_freeze_en, mode_viol_records,
+           mode_trace_killed, mode_class_en} !== ref_mode)
         fail("mode outputs", 64'(ref_mode), 64'({
              mode_post_count,
              mode_packet_log2,
-             1'b0,
+             mode_trig_in_en,
              mode_freeze_en,
              mode_viol_records,
              mode_trace_killed,
-             1'b0,
              mode_class_en
              }));
       if (irq_enable !== ref_irq_enable) fail("irq_enable", 64'(ref_irq_enable), 64'(irq_enable));
@@ -446,6 +459,7 @@ module tb_axil_regs #(
       write_err = ref_write_err(ref_aw_addr);
       want_clear_capture = 1'b0;
       want_clear_counters = 1'b0;
+      want_clear_ts_step = 1'b0;
       want_irq_clear = '0;
       want_sticky_clear = '0;
       want_sticky_underrun_clear = 1'b0;
@@ -458,11 +472,12 @@ module tb_axil_regs #(
             `APRON_REG_CTRL: begin
               want_clear_capture  = ref_w_strb[0] && ref_w_data[`APRON_CTRL_CLEAR_CAPTURE];
               want_clear_counters = ref_w_strb[0] && ref_w_data[`APRON_CTRL_CLEAR_COUNTERS];
+              want_clear_ts_step  = ref_w_strb[0] && ref_w_data[3];
               if (ref_w_strb[0]) ref_enable = ref_w_data[`APRON_CTRL_ENABLE];
             end
             `APRON_REG_MODE: ref_mode = byte_merge(ref_mode, ref_w_data, ref_w_strb) & ModeMask;
-            `APRON_REG_IRQ_ENABLE: if (ref_w_strb[0]) ref_irq_enable = ref_w_data[`APRON_IRQ_W-1:0];
-            `APRON_REG_IRQ_STATUS: if (ref_w_strb[0]) want_irq_clear = ref_w_data[`APRON_IRQ_W-1:0];
+            `APRON_REG_IRQ_ENABLE: if (ref_w_strb[0]) ref_irq_enable = ref_w_data[IrqW-1:0];
+            `APRON_REG_IRQ_STATUS: if (ref_w_strb[0]) want_irq_clear = ref_w_data[IrqW-1:0];
             `APRON_REG_STICKY: begin
               if (ref_w_strb[0]) want_sticky_clear = ref_w_data[NumClasses-1:0];
               if (ref_w_strb[1]) want_sticky_underrun_clear = ref_w_data[`APRON_STICKY_UNDERRUN];
@@ -475,6 +490,8 @@ module tb_axil_regs #(
         fail("ctrl_clear_capture", 64'(want_clear_capture), 64'(ctrl_clear_capture));
       if (ctrl_clear_counters !== want_clear_counters)
         fail("ctrl_clear_counters", 64'(want_clear_counters), 64'(ctrl_clear_counters));
+      if (ctrl_clear_ts_step !== want_clear_ts_step)
+        fail("ctrl_clear_ts_step", 64'(want_clear_ts_step), 64'(ctrl_clear_ts_step));
       if (irq_clear !== want_irq_clear) fail("irq_clear", 64'(want_irq_clear), 64'(irq_clear));
       if (sticky_clear !== want_sticky_clear)
         fail("sticky_clear", 64'(want_sticky_clear), 64'(sticky_clear));
@@ -527,8 +544,9 @@ module tb_axil_regs #(
   logic counters_random = 1'b0;
   logic [NumClasses-1:0] sticky_set = '0;
   logic sticky_underrun_set = 1'b0;
-  logic [`APRON_IRQ_W-1:0] irq_set = '0;
+  logic [IrqW-1:0] irq_set = '0;
   logic cap_valid_set = 1'b0;
+  logic ts_step_set = 1'b0;
   logic count_in_write_cycle = 1'b0;
 
   always @(posedge clk) begin
@@ -536,6 +554,7 @@ module tb_axil_regs #(
     sticky_underrun <= (sticky_underrun && !sticky_underrun_clear) || sticky_underrun_set;
     irq_status <= (irq_status & ~irq_clear) | irq_set;
     cap_valid <= (cap_valid && !ctrl_clear_capture) || cap_valid_set;
+    ts_step_err <= (ts_step_err && !ctrl_clear_ts_step) || ts_step_set;
   end
 
   always @(negedge clk) begin
@@ -545,14 +564,15 @@ module tb_axil_regs #(
       drops_pending = chance(30);
       fifo_level = 6'(rnd32());
       inflight_count = 8'(rnd32());
-      sticky_set = chance(10) ? 7'(rnd32()) : '0;
+      sticky_set = chance(10) ? 8'(rnd32()) : '0;
       sticky_underrun_set = chance(5);
-      irq_set = chance(10) ? 3'(rnd32()) : '0;
+      irq_set = chance(10) ? 4'(rnd32()) : '0;
       cap_valid_set = chance(5);
+      ts_step_set = chance(5);
       if (chance(10)) cap_cycle = {rnd32(), rnd32()};
       if (chance(10)) cap_pc = XLEN'({rnd32(), rnd32()});
       if (chance(10)) cap_instr = rnd32();
-      if (chance(10)) {cap_underrun, cap_class} = 8'(rnd32());
+      if (chance(10)) {cap_underrun, cap_class} = 9'(rnd32());
       if (chance(10)) class_counts[(rnd32()%NumClasses)*32+:32] = rnd32();
       if (chance(1)) cycle_base = {rnd32(), rnd32()};
     end
@@ -737,7 +757,7 @@ module tb_axil_regs #(
     read_expect(`APRON_REG_VERSION, `APRON_VERSION_VALUE, `APRON_RESP_OKAY, "VERSION");
     read_expect(`APRON_REG_PARAM, ParamWord, `APRON_RESP_OKAY, "PARAM");
     read_expect(`APRON_REG_CTRL, 32'h0000_0001, `APRON_RESP_OKAY, "CTRL reset");
-    read_expect(`APRON_REG_MODE, 32'h0000_027F, `APRON_RESP_OKAY, "MODE reset");
+    read_expect(`APRON_REG_MODE, 32'h0000_02FF, `APRON_RESP_OKAY, "MODE reset");
     read_expect(`APRON_REG_STATUS, 32'd0, `APRON_RESP_OKAY, "STATUS with zero inputs");
     read_expect(`APRON_REG_IRQ_ENABLE, 32'd0, `APRON_RESP_OKAY, "IRQ_ENABLE reset");
     read_expect(`APRON_REG_IRQ_STATUS, 32'd0, `APRON_RESP_OKAY, "IRQ_STATUS");
@@ -749,9 +769,10 @@ module tb_axil_regs #(
     read_expect(`APRON_REG_CYCLE_HI, 32'd0, `APRON_RESP_OKAY, "CYCLE_HI before a low read");
     for (logic [11:0] a = `APRON_REG_RETIRED_LO; a <= `APRON_REG_RECORDS_HI; a += 4)
       read_expect(a, 32'd0, `APRON_RESP_OKAY, "RETIRED/DROPPED/RECORDS reset");
-    if (ctrl_enable !== 1'b1 || mode_class_en !== 7'h7F || mode_trace_killed !== 1'b0 ||
-        mode_viol_records !== 1'b1 || mode_freeze_en !== 1'b0 || mode_packet_log2 !== 4'd0 ||
-        mode_post_count !== 16'd0 || irq_enable !== 3'd0)
+    if (ctrl_enable !== 1'b1 || mode_class_en !== 8'hFF || mode_trace_killed !== 1'b0 ||
+        mode_viol_records !== 1'b1 || mode_freeze_en !== 1'b0 || mode_trig_in_en !== 1'b0 ||
+        mode_packet_log2 !== 4'd0 || mode_post_count !== 16'd0 || irq_enable !== 4'd0 ||
+        ctrl_clear_ts_step !== 1'b0)
       $fatal(1, "cycle %0d: register outputs after reset are not the reset values", cycle_index);
   endtask
 
@@ -768,28 +789,33 @@ module tb_axil_regs #(
     drops_pending = 1'b1;
     fifo_level = 6'd63;
     inflight_count = 8'd255;
-    sticky_set = 7'h40;
+    sticky_set = 8'h40;
     cap_valid_set = 1'b1;
+    ts_step_set = 1'b1;
     idle(1);
     sticky_set = '0;
     cap_valid_set = 1'b0;
+    ts_step_set = 1'b0;
     idle(1);
-    read_expect(`APRON_REG_STATUS, 32'h00FF_3F3B, `APRON_RESP_OKAY, "STATUS fields 2");
+    read_expect(`APRON_REG_STATUS, 32'h00FF_3F7B, `APRON_RESP_OKAY, "STATUS fields 2, TS_STEP");
     cap_instr = 32'hDEAD_BEEF;
-    cap_class = 7'h55;
+    cap_class = 8'hD5;
     cap_underrun = 1'b1;
     class_counts[3*32+:32] = 32'h1234_5678;
-    sticky_set = 7'h2A;
+    class_counts[7*32+:32] = 32'h8765_4321;
+    sticky_set = 8'hAA;
     sticky_underrun_set = 1'b1;
-    irq_set = 3'b101;
+    irq_set = 4'b1101;
     idle(1);
     {sticky_set, sticky_underrun_set, irq_set} = '0;
     idle(1);
     read_expect(`APRON_REG_CAP_INSTR, 32'hDEAD_BEEF, `APRON_RESP_OKAY, "CAP_INSTR");
-    read_expect(`APRON_REG_CAP_CLASS, 32'h0000_0155, `APRON_RESP_OKAY, "CAP_CLASS");
+    read_expect(`APRON_REG_CAP_CLASS, 32'h0000_01D5, `APRON_RESP_OKAY, "CAP_CLASS with LOST_WB");
     read_expect(`APRON_REG_CLASS_COUNT0 + 12'h00C, 32'h1234_5678, `APRON_RESP_OKAY, "CLASS_COUNT3");
-    read_expect(`APRON_REG_STICKY, 32'h0000_016A, `APRON_RESP_OKAY, "STICKY");
-    read_expect(`APRON_REG_IRQ_STATUS, 32'h0000_0005, `APRON_RESP_OKAY, "IRQ_STATUS");
+    read_expect(12'h07C, 32'h8765_4321, `APRON_RESP_OKAY, "CLASS_COUNT7 at 0x07C");
+    // OVERRUN (0x40) is still set from the STATUS fields above.
+    read_expect(`APRON_REG_STICKY, 32'h0000_01EA, `APRON_RESP_OKAY, "STICKY with LOST_WB");
+    read_expect(`APRON_REG_IRQ_STATUS, 32'h0000_000D, `APRON_RESP_OKAY, "IRQ_STATUS with TRIG_IN");
   endtask
 
   task automatic test_orders_and_backpressure();
@@ -797,13 +823,13 @@ module tb_axil_regs #(
     // Every order, with short and long delays, on a RW register; read back each time.
     for (int order = 0; order < 4; order++) begin
       for (int k = 0; k < 12; k++) begin
-        logic [2:0] value;
+        logic [3:0] value;
         max_delay = (k < 6) ? 1 : 6;
-        value = 3'(rnd32());
-        axi_write(`APRON_REG_IRQ_ENABLE, {29'(rnd32()), value}, 4'b0001, order, resp);
+        value = 4'(rnd32());
+        axi_write(`APRON_REG_IRQ_ENABLE, {28'(rnd32()), value}, 4'b0001, order, resp);
         if (resp !== `APRON_RESP_OKAY)
           $fatal(1, "cycle %0d: IRQ_ENABLE write not OKAY", cycle_index);
-        read_expect(`APRON_REG_IRQ_ENABLE, {29'd0, value}, `APRON_RESP_OKAY, "IRQ_ENABLE back");
+        read_expect(`APRON_REG_IRQ_ENABLE, {28'd0, value}, `APRON_RESP_OKAY, "IRQ_ENABLE back");
       end
     end
     max_delay = 3;
@@ -826,7 +852,7 @@ module tb_axil_regs #(
     send_aw(`APRON_REG_IRQ_ENABLE, 0);
     send_w(32'h2, 4'hF, 0);
     idle(4);
-    if (irq_enable !== 3'd1)
+    if (irq_enable !== 4'd1)
       $fatal(1, "cycle %0d: second write performed while B waits", cycle_index);
     if (s_axil_awready !== 1'b0 || s_axil_wready !== 1'b0)
       $fatal(1, "cycle %0d: holding registers full but ready high", cycle_index);
@@ -836,12 +862,12 @@ module tb_axil_regs #(
         idle(3);
         take_b(0, resp);
         take_b(0, resp);
-        if (irq_enable !== 3'd2) $fatal(1, "cycle %0d: second write lost", cycle_index);
+        if (irq_enable !== 4'd2) $fatal(1, "cycle %0d: second write lost", cycle_index);
       end
     join
     send_w(32'h0, 4'hF, 0);
     take_b(0, resp);
-    if (irq_enable !== 3'd2 || resp !== `APRON_RESP_OKAY)
+    if (irq_enable !== 4'd2 || resp !== `APRON_RESP_OKAY)
       $fatal(1, "cycle %0d: third write went to the wrong register", cycle_index);
   endtask
 
@@ -869,15 +895,17 @@ module tb_axil_regs #(
     // Disable, then MODE byte by byte.
     write_expect(`APRON_REG_CTRL, 32'h0, 4'b0001, `APRON_RESP_OKAY, "disable");
     write_expect(`APRON_REG_MODE, 32'hFFFF_FFFF, 4'b0000, `APRON_RESP_OKAY, "MODE no strobe");
-    read_expect(`APRON_REG_MODE, 32'h0000_027F, `APRON_RESP_OKAY, "MODE unchanged by no strobe");
+    read_expect(`APRON_REG_MODE, 32'h0000_02FF, `APRON_RESP_OKAY, "MODE unchanged by no strobe");
     write_expect(`APRON_REG_MODE, 32'hFFFF_FFFF, 4'b0100, `APRON_RESP_OKAY, "MODE byte 2");
-    read_expect(`APRON_REG_MODE, 32'h00FF_027F, `APRON_RESP_OKAY, "MODE byte 2");
+    read_expect(`APRON_REG_MODE, 32'h00FF_02FF, `APRON_RESP_OKAY, "MODE byte 2");
     write_expect(`APRON_REG_MODE, 32'h0000_0000, 4'b0001, `APRON_RESP_OKAY, "MODE byte 0");
     read_expect(`APRON_REG_MODE, 32'h00FF_0200, `APRON_RESP_OKAY, "MODE byte 0");
     write_expect(`APRON_REG_MODE, 32'hA5FF_F0FF, 4'b1010, `APRON_RESP_OKAY, "MODE bytes 1 and 3");
     read_expect(`APRON_REG_MODE, 32'hA5FF_F000 & ModeMask, `APRON_RESP_OKAY, "MODE bytes 1, 3");
     write_expect(`APRON_REG_MODE, 32'hFFFF_FFFF, 4'b1111, `APRON_RESP_OKAY, "MODE all ones");
-    read_expect(`APRON_REG_MODE, ModeMask, `APRON_RESP_OKAY, "MODE reserved bits read 0");
+    read_expect(`APRON_REG_MODE, ModeMask, `APRON_RESP_OKAY, "MODE all bits writable");
+    if (mode_trig_in_en !== 1'b1 || mode_class_en !== 8'hFF)
+      $fatal(1, "cycle %0d: MODE[11] or MODE[7] not on the outputs", cycle_index);
     // CTRL: only byte 0 holds fields.
     write_expect(`APRON_REG_CTRL, 32'hFFFF_FF01, 4'b1110, `APRON_RESP_OKAY, "CTRL high bytes");
     read_expect(`APRON_REG_CTRL, 32'h0, `APRON_RESP_OKAY, "CTRL unchanged by bytes 1-3");
@@ -887,16 +915,17 @@ module tb_axil_regs #(
     write_expect(`APRON_REG_IRQ_ENABLE, 32'hFFFF_FF00, 4'b1110, `APRON_RESP_OKAY,
                  "IRQ_ENABLE high");
     write_expect(`APRON_REG_IRQ_ENABLE, 32'h0000_00FF, 4'b0001, `APRON_RESP_OKAY, "IRQ_ENABLE all");
-    read_expect(`APRON_REG_IRQ_ENABLE, 32'h7, `APRON_RESP_OKAY, "IRQ_ENABLE reserved bits");
+    read_expect(`APRON_REG_IRQ_ENABLE, 32'hF, `APRON_RESP_OKAY, "IRQ_ENABLE reserved bits");
     // STICKY: classes in byte 0, UNDERRUN in byte 1.
-    sticky_set = 7'h7F;
+    sticky_set = 8'hFF;
     sticky_underrun_set = 1'b1;
     idle(1);
     {sticky_set, sticky_underrun_set} = '0;
     write_expect(`APRON_REG_STICKY, 32'h0000_01FF, 4'b0010, `APRON_RESP_OKAY, "STICKY byte 1");
-    read_expect(`APRON_REG_STICKY, 32'h0000_007F, `APRON_RESP_OKAY, "STICKY UNDERRUN cleared");
-    write_expect(`APRON_REG_STICKY, 32'h0000_0105, 4'b0001, `APRON_RESP_OKAY, "STICKY byte 0");
-    read_expect(`APRON_REG_STICKY, 32'h0000_007A, `APRON_RESP_OKAY, "STICKY classes 0, 2 cleared");
+    read_expect(`APRON_REG_STICKY, 32'h0000_00FF, `APRON_RESP_OKAY, "STICKY UNDERRUN cleared");
+    write_expect(`APRON_REG_STICKY, 32'h0000_0185, 4'b0001, `APRON_RESP_OKAY, "STICKY byte 0");
+    read_expect(`APRON_REG_STICKY, 32'h0000_007A, `APRON_RESP_OKAY,
+                "STICKY classes 0, 2, 7 cleared");
     write_expect(`APRON_REG_STICKY, 32'hFFFF_FFFF, 4'b0000, `APRON_RESP_OKAY, "STICKY no strobe");
     read_expect(`APRON_REG_STICKY, 32'h0000_007A, `APRON_RESP_OKAY, "STICKY unchanged");
     write_expect(`APRON_REG_STICKY, 32'h0000_0000, 4'b1111, `APRON_RESP_OKAY, "STICKY zeros");
@@ -904,18 +933,21 @@ module tb_axil_regs #(
     write_expect(`APRON_REG_STICKY, 32'hFFFF_FFFF, 4'b1111, `APRON_RESP_OKAY, "STICKY ones");
     read_expect(`APRON_REG_STICKY, 32'h0, `APRON_RESP_OKAY, "STICKY cleared");
     // IRQ_STATUS W1C.
-    irq_set = 3'b111;
+    irq_set = 4'b1111;
     idle(1);
     irq_set = '0;
     write_expect(`APRON_REG_IRQ_STATUS, 32'h0000_0002, 4'b0001, `APRON_RESP_OKAY, "IRQ_STATUS W1C");
-    read_expect(`APRON_REG_IRQ_STATUS, 32'h5, `APRON_RESP_OKAY, "IRQ_STATUS OVERFLOW cleared");
-    write_expect(`APRON_REG_IRQ_STATUS, 32'h0000_0007, 4'b1110, `APRON_RESP_OKAY,
+    read_expect(`APRON_REG_IRQ_STATUS, 32'hD, `APRON_RESP_OKAY, "IRQ_STATUS OVERFLOW cleared");
+    write_expect(`APRON_REG_IRQ_STATUS, 32'h0000_000F, 4'b1110, `APRON_RESP_OKAY,
                  "IRQ_STATUS no byte 0");
-    read_expect(`APRON_REG_IRQ_STATUS, 32'h5, `APRON_RESP_OKAY, "IRQ_STATUS unchanged");
-    write_expect(`APRON_REG_IRQ_STATUS, 32'h0000_0007, 4'b0001, `APRON_RESP_OKAY, "IRQ_STATUS all");
+    read_expect(`APRON_REG_IRQ_STATUS, 32'hD, `APRON_RESP_OKAY, "IRQ_STATUS unchanged");
+    write_expect(`APRON_REG_IRQ_STATUS, 32'h0000_0008, 4'b0001, `APRON_RESP_OKAY,
+                 "IRQ_STATUS TRIG_IN");
+    read_expect(`APRON_REG_IRQ_STATUS, 32'h5, `APRON_RESP_OKAY, "IRQ_STATUS TRIG_IN cleared");
+    write_expect(`APRON_REG_IRQ_STATUS, 32'h0000_000F, 4'b0001, `APRON_RESP_OKAY, "IRQ_STATUS all");
     read_expect(`APRON_REG_IRQ_STATUS, 32'h0, `APRON_RESP_OKAY, "IRQ_STATUS cleared");
-    // W1P bits read 0.
-    write_expect(`APRON_REG_CTRL, 32'h0000_0006, 4'b0001, `APRON_RESP_OKAY, "CTRL W1P");
+    // W1P bits read 0 (CLEAR_CAPTURE, CLEAR_COUNTERS, CLEAR_TS_STEP).
+    write_expect(`APRON_REG_CTRL, 32'h0000_000E, 4'b0001, `APRON_RESP_OKAY, "CTRL W1P");
     read_expect(`APRON_REG_CTRL, 32'h0, `APRON_RESP_OKAY, "CTRL W1P bits read 0");
     write_expect(`APRON_REG_CTRL, 32'h0000_0001, 4'b0001, `APRON_RESP_OKAY, "enable");
   endtask
@@ -931,15 +963,16 @@ module tb_axil_regs #(
     write_expect(`APRON_REG_MODE, 32'h1234_507F, 4'b1111, `APRON_RESP_OKAY, "MODE while disabled");
     read_expect(`APRON_REG_MODE, 32'h1234_507F & ModeMask, `APRON_RESP_OKAY, "MODE written");
     if (mode_post_count !== 16'h1234 || mode_packet_log2 !== 4'h5 || mode_freeze_en !== 1'b0 ||
-        mode_viol_records !== 1'b0 || mode_trace_killed !== 1'b0 || mode_class_en !== 7'h7F)
+        mode_viol_records !== 1'b0 || mode_trace_killed !== 1'b0 || mode_class_en !== 8'h7F ||
+        mode_trig_in_en !== 1'b0)
       $fatal(1, "cycle %0d: MODE fields not on the outputs", cycle_index);
-    write_expect(`APRON_REG_MODE, 32'h0000_0700, 4'b0011, `APRON_RESP_OKAY, "MODE flags");
+    write_expect(`APRON_REG_MODE, 32'h0000_0F80, 4'b0011, `APRON_RESP_OKAY, "MODE flags");
     if (mode_freeze_en !== 1'b1 || mode_viol_records !== 1'b1 || mode_trace_killed !== 1'b1 ||
-        mode_class_en !== 7'h00)
+        mode_trig_in_en !== 1'b1 || mode_class_en !== 8'h80)
       $fatal(1, "cycle %0d: MODE flags not on the outputs", cycle_index);
     write_expect(`APRON_REG_CTRL, 32'h1, 4'b0001, `APRON_RESP_OKAY, "enable");
     write_expect(`APRON_REG_MODE, 32'hFFFF_FFFF, 4'b1111, `APRON_RESP_SLVERR, "MODE locked again");
-    read_expect(`APRON_REG_MODE, 32'h1234_0700, `APRON_RESP_OKAY, "MODE kept");
+    read_expect(`APRON_REG_MODE, 32'h1234_0F80, `APRON_RESP_OKAY, "MODE kept");
   endtask
 
   // Every word of the 4 KiB window read; every unmapped and read-only word written.
@@ -1074,18 +1107,21 @@ module tb_axil_regs #(
     write_then_read_at_b(`APRON_REG_MODE, 32'h0, 4'hF, `APRON_REG_MODE, 32'h00FF_0155 & ModeMask,
                          "MODE locked");
     // W1C and W1P through the strobes: cleared in the first BVALID cycle.
-    irq_set = 3'b111;
-    sticky_set = 7'h7F;
+    irq_set = 4'b1111;
+    sticky_set = 8'hFF;
     sticky_underrun_set = 1'b1;
     cap_valid_set = 1'b1;
+    ts_step_set = 1'b1;
     idle(1);
-    {irq_set, sticky_set, sticky_underrun_set, cap_valid_set} = '0;
-    write_then_read_at_b(`APRON_REG_IRQ_STATUS, 32'h3, 4'h1, `APRON_REG_IRQ_STATUS, 32'h4,
+    {irq_set, sticky_set, sticky_underrun_set, cap_valid_set, ts_step_set} = '0;
+    write_then_read_at_b(`APRON_REG_IRQ_STATUS, 32'h3, 4'h1, `APRON_REG_IRQ_STATUS, 32'hC,
                          "IRQ_STATUS W1C");
-    write_then_read_at_b(`APRON_REG_STICKY, 32'h0000_0141, 4'h3, `APRON_REG_STICKY, 32'h0000_003E,
+    write_then_read_at_b(`APRON_REG_STICKY, 32'h0000_0141, 4'h3, `APRON_REG_STICKY, 32'h0000_00BE,
                          "STICKY W1C");
     write_then_read_at_b(`APRON_REG_CTRL, 32'h3, 4'h1, `APRON_REG_STATUS, status_word() & ~32'h20,
                          "CTRL.CLEAR_CAPTURE");
+    write_then_read_at_b(`APRON_REG_CTRL, 32'h9, 4'h1, `APRON_REG_STATUS, status_word() & ~32'h40,
+                         "CTRL.CLEAR_TS_STEP");
     retire_inc = 1'b1;
     record_inc = 1'b1;
     drop_inc   = 1'b1;
@@ -1116,22 +1152,22 @@ module tb_axil_regs #(
     do_reset();
     send_w(32'h4, 4'h1, 0);
     idle(5);
-    if (s_axil_bvalid !== 1'b0 || irq_enable !== 3'd0)
+    if (s_axil_bvalid !== 1'b0 || irq_enable !== 4'd0)
       $fatal(1, "cycle %0d: a write completed with the address from before reset", cycle_index);
     send_aw(`APRON_REG_IRQ_ENABLE, 1);
     take_b(0, resp);
-    if (irq_enable !== 3'd4 || resp !== `APRON_RESP_OKAY)
+    if (irq_enable !== 4'd4 || resp !== `APRON_RESP_OKAY)
       $fatal(1, "cycle %0d: write after reset not performed", cycle_index);
     // W held, no AW.
     send_w(32'h1, 4'h1, 0);
     do_reset();
     send_aw(`APRON_REG_IRQ_ENABLE, 0);
     idle(5);
-    if (s_axil_bvalid !== 1'b0 || irq_enable !== 3'd0)
+    if (s_axil_bvalid !== 1'b0 || irq_enable !== 4'd0)
       $fatal(1, "cycle %0d: a write completed with data from before reset", cycle_index);
     send_w(32'h6, 4'h1, 2);
     take_b(0, resp);
-    if (irq_enable !== 3'd6) $fatal(1, "cycle %0d: write after reset not performed", cycle_index);
+    if (irq_enable !== 4'd6) $fatal(1, "cycle %0d: write after reset not performed", cycle_index);
     // Both held behind a waiting response, then reset: neither is performed.
     write_expect(`APRON_REG_CTRL, 32'h0, 4'h1, `APRON_RESP_OKAY, "disable");
     send_aw(`APRON_REG_IRQ_ENABLE, 0);
@@ -1141,7 +1177,7 @@ module tb_axil_regs #(
     idle(2);
     do_reset();
     idle(3);
-    if (s_axil_bvalid !== 1'b0 || mode_class_en !== 7'h7F || ctrl_enable !== 1'b1)
+    if (s_axil_bvalid !== 1'b0 || mode_class_en !== 8'hFF || ctrl_enable !== 1'b1)
       $fatal(1, "cycle %0d: state survived reset", cycle_index);
     // A read response waiting, then reset.
     fork
@@ -1232,7 +1268,7 @@ module tb_axil_regs #(
     status_random = 1'b0;
     counters_random = 1'b0;
     {retire_inc, drop_inc, record_inc} = 3'b000;
-    {sticky_set, sticky_underrun_set, irq_set, cap_valid_set} = '0;
+    {sticky_set, sticky_underrun_set, irq_set, cap_valid_set, ts_step_set} = '0;
     idle(2);
   endtask
 

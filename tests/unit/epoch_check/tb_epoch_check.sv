@@ -16,8 +16,7 @@ module tb_epoch_check #(
   logic               cap_exec_fire = 1'b0;
   logic               comp_tracked = 1'b0;
   logic               comp_wrong = 1'b0;
-  logic               cap_wb_en = 1'b0;
-  logic [        4:0] cap_wb_rd = '0;
+  logic               reg_write = 1'b0;
   logic               cap_dmem_valid = 1'b0;
   logic               cap_dmem_write = 1'b0;
   logic               old_valid = 1'b0;
@@ -39,8 +38,7 @@ module tb_epoch_check #(
       .cap_exec_fire   (cap_exec_fire),
       .comp_tracked    (comp_tracked),
       .comp_wrong      (comp_wrong),
-      .cap_wb_en       (cap_wb_en),
-      .cap_wb_rd       (cap_wb_rd),
+      .reg_write       (reg_write),
       .cap_dmem_valid  (cap_dmem_valid),
       .cap_dmem_write  (cap_dmem_write),
       .old_valid       (old_valid),
@@ -103,9 +101,8 @@ module tb_epoch_check #(
   endfunction
 
   function automatic void evaluate_cycle();
-    // A writeback to x0 is not a register write and is ignored.
-    ref_stale_reg = check_active && cap_wb_en && (cap_wb_rd != `APRON_REG_X0) && cap_exec_fire &&
-        comp_tracked && comp_wrong;
+    // reg_write is the retire unit's register-write test (wb_en and rd not x0).
+    ref_stale_reg = check_active && reg_write && cap_exec_fire && comp_tracked && comp_wrong;
     ref_stale_mem = check_active && cap_dmem_valid && cap_dmem_write && old_valid && old_wrong;
     if (rst_n && ref_known) begin
       compare("mon_epoch_valid", 32'(ref_valid), 32'(mon_epoch_valid));
@@ -145,8 +142,7 @@ module tb_epoch_check #(
     logic               tracked;
     logic               wrong;
     logic               redirect;
-    logic               wb_en;
-    logic [4:0]         wb_rd;
+    logic               reg_write;
     logic               dmem_valid;
     logic               dmem_write;
     logic               oldest_valid;
@@ -169,8 +165,7 @@ module tb_epoch_check #(
     comp_tracked = next_pins.tracked;
     comp_wrong = next_pins.wrong;
     rp_redirect = next_pins.redirect;
-    cap_wb_en = next_pins.wb_en;
-    cap_wb_rd = next_pins.wb_rd;
+    reg_write = next_pins.reg_write;
     cap_dmem_valid = next_pins.dmem_valid;
     cap_dmem_write = next_pins.dmem_write;
     old_valid = next_pins.oldest_valid;
@@ -266,16 +261,15 @@ module tb_epoch_check #(
     pins = redirect_now();
     pins.redirect = 1'b0;
     pins.wrong = 1'b1;
-    pins.wb_en = 1'b1;
-    pins.wb_rd = 5'd7;
+    pins.reg_write = 1'b1;
     drive(pins, 1'b0);
     compare("directed: stale_reg_flag", 1, 32'(stale_reg_flag));
-    pins.wb_rd = `APRON_REG_X0;
+    pins.reg_write = 1'b0;
     drive(pins, 1'b0);
-    compare("directed: stale_reg_flag with rd = x0", 0, 32'(stale_reg_flag));
-    pins.wb_rd   = 5'd31;
+    compare("directed: stale_reg_flag without a register write", 0, 32'(stale_reg_flag));
+    pins.reg_write = 1'b1;
     pins.tracked = 1'b0;
-    pins.wrong   = 1'b0;
+    pins.wrong = 1'b0;
     drive(pins, 1'b0);
     compare("directed: stale_reg_flag on an untracked completion", 0, 32'(stale_reg_flag));
     pins.tracked = 1'b1;
@@ -327,8 +321,7 @@ module tb_epoch_check #(
       pins.tracked = pins.fire && chance(80);
       pins.wrong = pins.tracked && chance(30);
       pins.redirect = pins.fire && !pins.wrong && chance(30) && (ref_valid || pins.issue);
-      pins.wb_en = chance(50);
-      pins.wb_rd = chance(25) ? `APRON_REG_X0 : 5'(rng_next());
+      pins.reg_write = chance(40);
       pins.dmem_valid = chance(40);
       pins.dmem_write = chance(50);
       pins.oldest_valid = chance(70);

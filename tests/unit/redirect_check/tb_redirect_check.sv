@@ -1,6 +1,7 @@
 // Unit test of apron_redirect_check: the redirect window, the expected PC and the retire PC
 // sequence (doc/spec.rst, "Violation classes"), directed and seeded random, with a reference
-// model written from the specification that predicts every flag and register each cycle.
+// model written from the specification that predicts every flag and register each cycle. The
+// bench stands in for the scoreboard (stored static target) and the retire unit (ev_pc/_instr).
 `timescale 1ns / 1ps
 `include "apron_defs.vh"
 
@@ -32,9 +33,12 @@ module tb_redirect_check #(
   logic comp_tracked;
   logic comp_wrong;
   logic [XLEN-1:0] comp_pc;
-  logic [31:0] comp_instr;
+  logic [31:0] comp_instr;  // the bench's instruction; the unit sees only what follows from it
   logic [`APRON_KIND_W-1:0] comp_kind;
-  logic [20:0] head_offset;
+  logic [XLEN-1:0] comp_static_target;
+  logic comp_offset_is_4;
+  logic [XLEN-1:0] ev_pc;
+  logic [31:0] ev_instr;
   wire redirect_miss_flag;
   wire [XLEN-1:0] miss_pc;
   wire [31:0] miss_instr;
@@ -63,9 +67,11 @@ module tb_redirect_check #(
       .comp_tracked      (comp_tracked),
       .comp_wrong        (comp_wrong),
       .comp_pc           (comp_pc),
-      .comp_instr        (comp_instr),
       .comp_kind         (comp_kind),
-      .head_offset       (head_offset),
+      .comp_static_target(comp_static_target),
+      .comp_offset_is_4  (comp_offset_is_4),
+      .ev_pc             (ev_pc),
+      .ev_instr          (ev_instr),
       .redirect_miss_flag(redirect_miss_flag),
       .miss_pc           (miss_pc),
       .miss_instr        (miss_instr),
@@ -244,8 +250,9 @@ module tb_redirect_check #(
         next_open = old_live;
         if (rp_redirect) begin
           new_epoch = mon_epoch + 1'b1;
-          new_pc = comp_tracked ? comp_pc : ref_exp_pc;
-          new_instr = comp_tracked ? comp_instr : 32'd0;
+          // The redirecting instruction as the retire unit reports it in this cycle.
+          new_pc = ev_pc;
+          new_instr = ev_instr;
           if (cap_fetch_valid && cap_fetch_epoch == new_epoch && !old_takes_fetch) begin
             // Target fetched in the redirect cycle itself.
             next_open = 1'b0;
@@ -272,14 +279,11 @@ module tb_redirect_check #(
         if (comp_valid) begin
           if (comp_tracked && !comp_wrong && !cap_exec_kill) begin
             if (ref_exp_valid && comp_pc != ref_exp_pc) exp_pcseq = 1'b1;  // (a)
+            // (d) and (e) compare the entry's stored static target and offset-is-4 bit.
             if ((comp_kind == `APRON_KIND_BRANCH || comp_kind == `APRON_KIND_JAL) &&
-                cap_exec_redirect && cap_exec_target != comp_pc + sext_offset(
-                    head_offset
-                ))
+                cap_exec_redirect && cap_exec_target != comp_static_target)
               exp_pcseq = 1'b1;  // (d)
-            if (comp_kind == `APRON_KIND_JAL && !cap_exec_redirect && sext_offset(
-                    head_offset
-                ) != Four)
+            if (comp_kind == `APRON_KIND_JAL && !cap_exec_redirect && !comp_offset_is_4)
               exp_pcseq = 1'b1;  // (e)
             next_exp_pc = cap_exec_redirect ? cap_exec_target : comp_pc + Four;
             next_exp_valid = 1'b1;
@@ -371,11 +375,16 @@ module tb_redirect_check #(
     comp_pc = rnd_xlen();
     comp_instr = rnd32();
     comp_kind = 3'(rnd32());
-    head_offset = 21'(rnd32());
+    comp_static_target = rnd_xlen();
+    comp_offset_is_4 = chance(50);
+    // No completion: the retire unit reports the expected PC and instr 0.
+    ev_pc = expected_pc;
+    ev_instr = 32'd0;
   endtask
 
-  // Completion of an instruction; kind and head_offset follow the instruction as the second
-  // decoder would. rp_redirect is what the scoreboard reports for these pins.
+  // Completion of an instruction; kind, static target and offset-is-4 follow the instruction
+  // as the scoreboard stores them at issue, ev_pc/_instr as the retire unit reports the
+  // completion. rp_redirect is what the scoreboard reports for these pins.
   task automatic set_comp(input logic tracked, input logic wrong, input logic kill,
                           input logic redirect, input logic [XLEN-1:0] target,
                           input logic [XLEN-1:0] pc, input logic [31:0] instr);
@@ -390,8 +399,11 @@ module tb_redirect_check #(
       comp_pc = pc;
       comp_instr = instr;
     end
-    comp_kind   = ref_kind(comp_instr);
-    head_offset = ref_offset(comp_instr);
+    comp_kind = ref_kind(comp_instr);
+    comp_static_target = comp_pc + sext_offset(ref_offset(comp_instr));
+    comp_offset_is_4 = (ref_offset(comp_instr) == 21'd4);
+    ev_pc = tracked ? comp_pc : expected_pc;
+    ev_instr = tracked ? comp_instr : 32'd0;
     rp_redirect = redirect && !kill && (!tracked || !wrong);
   endtask
 
@@ -830,6 +842,15 @@ module tb_redirect_check #(
       // A JAL normally redirects unless its offset is 4.
       if (ref_kind(instr) == `APRON_KIND_JAL && chance(80)) redirect = (ref_offset(instr) != 21'd4);
       set_comp(tracked, wrong, kill, redirect, target, pc, instr);
+      // The unit compares what it is given: a stored static target or offset bit that does not
+      // follow from the instruction, and a reported identity other than comp_pc, must be used
+      // as they are (no decoder or adder of the unit's own).
+      if (chance(10)) comp_static_target = chance(50) ? target : rnd_xlen();
+      if (chance(10)) comp_offset_is_4 = !comp_offset_is_4;
+      if (chance(10)) begin
+        ev_pc = rnd_xlen();
+        ev_instr = rnd32();
+      end
       // The window may also be closed in the redirect cycle itself.
       if (rp_redirect && chance(25)) begin
         cap_fetch_valid = 1'b1;

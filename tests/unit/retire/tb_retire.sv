@@ -1,7 +1,7 @@
-// Unit test of apron_retire (combinational): every ORPHAN case and every retire-event field,
-// exhaustively over the control pins and then on seeded random data, against a reference
-// written from doc/spec.rst ("Violation classes" and "Unit interfaces"). The unit holds no
-// state, so reset in operation does not apply; the data pins are random in every case.
+// Unit test of apron_retire (combinational): the register-write test, every ORPHAN and LOST_WB
+// case and every retire-event field, exhaustively over the control pins and then on seeded
+// random data, against a reference written from doc/spec.rst ("Violation classes" and "Unit
+// interfaces"). The unit holds no state, so reset in operation does not apply.
 `timescale 1ns / 1ps
 
 module tb_retire #(
@@ -22,12 +22,15 @@ module tb_retire #(
   logic [XLEN-1:0] cap_wb_data;
   logic comp_valid;
   logic comp_tracked;
+  logic comp_wrong;
   logic [XLEN-1:0] comp_pc;
   logic [31:0] comp_instr;
   logic [4:0] comp_dst;
   logic comp_dst_valid;
   logic [XLEN-1:0] expected_pc;
+  wire reg_write;
   wire orphan_flag;
+  wire lost_wb_flag;
   wire ev_valid;
   wire ev_killed;
   wire [XLEN-1:0] ev_pc;
@@ -50,12 +53,15 @@ module tb_retire #(
       .cap_wb_data      (cap_wb_data),
       .comp_valid       (comp_valid),
       .comp_tracked     (comp_tracked),
+      .comp_wrong       (comp_wrong),
       .comp_pc          (comp_pc),
       .comp_instr       (comp_instr),
       .comp_dst         (comp_dst),
       .comp_dst_valid   (comp_dst_valid),
       .expected_pc      (expected_pc),
+      .reg_write        (reg_write),
       .orphan_flag      (orphan_flag),
+      .lost_wb_flag     (lost_wb_flag),
       .ev_valid         (ev_valid),
       .ev_killed        (ev_killed),
       .ev_pc            (ev_pc),
@@ -89,6 +95,7 @@ module tb_retire #(
 
   integer case_count = 0;
   integer orphan_count = 0;
+  integer lost_wb_count = 0;
   integer cycle_index = 0;
 
   always @(posedge clk) begin
@@ -97,17 +104,32 @@ module tb_retire #(
   end
 
   // ------------------------------------------------------------------ reference and compare
-  // Fields of the event are compared only with ev_valid (the packer ignores them otherwise);
-  // orphan_flag, ev_valid and retire_inc are compared in every case.
+  // The scoreboard raises comp_tracked only with comp_valid; a cycle with comp_tracked and no
+  // comp_valid is outside that contract, so the reported identity is not compared there.
+  // The other event fields are compared only with ev_valid (the packer ignores them
+  // otherwise); reg_write, the flags, ev_valid, ev_wb, ev_wb_data and retire_inc in every case.
   task automatic check_case(input string what);
     logic want_valid;
     logic want_orphan;
+    logic want_lost_wb;
     logic write;
+    logic tracked;
+    logic [XLEN-1:0] want_pc;
+    logic [31:0] want_instr;
     #1;
     write = cap_wb_en && (cap_wb_rd != 5'd0);
+    tracked = comp_valid && comp_tracked;
     want_valid = check_active && comp_valid;
     want_orphan = check_active && write &&
         (!comp_valid || (comp_tracked && (!comp_dst_valid || comp_dst != cap_wb_rd)));
+    want_lost_wb = check_active && comp_valid && comp_tracked && !comp_wrong && comp_dst_valid &&
+        !cap_exec_kill && !write;
+    want_pc = tracked ? comp_pc : expected_pc;
+    want_instr = tracked ? comp_instr : 32'd0;
+    if (reg_write !== write)
+      $fatal(
+          1, "case %0d (%s): reg_write expected %0b got %0b", case_count, what, write, reg_write
+      );
     if (orphan_flag !== want_orphan)
       $fatal(
           1,
@@ -117,6 +139,17 @@ module tb_retire #(
           want_orphan,
           orphan_flag
       );
+    if (lost_wb_flag !== want_lost_wb)
+      $fatal(
+          1,
+          "case %0d (%s): lost_wb_flag expected %0b got %0b",
+          case_count,
+          what,
+          want_lost_wb,
+          lost_wb_flag
+      );
+    if (want_orphan && want_lost_wb)
+      $fatal(1, "case %0d (%s): reference error, ORPHAN and LOST_WB together", case_count, what);
     if (ev_valid !== want_valid)
       $fatal(
           1, "case %0d (%s): ev_valid expected %0b got %0b", case_count, what, want_valid, ev_valid
@@ -130,6 +163,27 @@ module tb_retire #(
           want_valid && !cap_exec_kill,
           retire_inc
       );
+    if (ev_wb !== write)
+      $fatal(1, "case %0d (%s): ev_wb expected %0b got %0b", case_count, what, write, ev_wb);
+    if (ev_wb_data !== (write ? cap_wb_data : '0))
+      $fatal(
+          1,
+          "case %0d (%s): ev_wb_data expected %h got %h",
+          case_count,
+          what,
+          write ? cap_wb_data : '0,
+          ev_wb_data
+      );
+    // The reported identity feeds the offender of ORPHAN, PCSEQ, LOST_WB and the redirect
+    // window in every cycle, with or without a completion.
+    if (comp_valid || !comp_tracked) begin
+      if (ev_pc !== want_pc)
+        $fatal(1, "case %0d (%s): ev_pc expected %h got %h", case_count, what, want_pc, ev_pc);
+      if (ev_instr !== want_instr)
+        $fatal(
+            1, "case %0d (%s): ev_instr expected %h got %h", case_count, what, want_instr, ev_instr
+        );
+    end
     if (want_valid) begin
       if (ev_killed !== cap_exec_kill)
         $fatal(
@@ -139,35 +193,6 @@ module tb_retire #(
             what,
             cap_exec_kill,
             ev_killed
-        );
-      if (ev_pc !== (comp_tracked ? comp_pc : expected_pc))
-        $fatal(
-            1,
-            "case %0d (%s): ev_pc expected %h got %h",
-            case_count,
-            what,
-            comp_tracked ? comp_pc : expected_pc,
-            ev_pc
-        );
-      if (ev_instr !== (comp_tracked ? comp_instr : 32'd0))
-        $fatal(
-            1,
-            "case %0d (%s): ev_instr expected %h got %h",
-            case_count,
-            what,
-            comp_tracked ? comp_instr : 32'd0,
-            ev_instr
-        );
-      if (ev_wb !== write)
-        $fatal(1, "case %0d (%s): ev_wb expected %0b got %0b", case_count, what, write, ev_wb);
-      if (write && ev_wb_data !== cap_wb_data)
-        $fatal(
-            1,
-            "case %0d (%s): ev_wb_data expected %h got %h",
-            case_count,
-            what,
-            cap_wb_data,
-            ev_wb_data
         );
       if (ev_redirect !== (cap_exec_redirect && !cap_exec_kill))
         $fatal(
@@ -189,6 +214,7 @@ module tb_retire #(
         );
     end
     if (want_orphan) orphan_count++;
+    if (want_lost_wb) lost_wb_count++;
     case_count++;
     @(negedge clk);
   endtask
@@ -202,10 +228,10 @@ module tb_retire #(
   endtask
 
   // ------------------------------------------------------------------ directed
-  // Every control combination that the scoreboard can present: comp_valid only with an
-  // active fire. wb_rd is x0, the entry's destination, or another register.
+  // Every control combination, comp_valid only with an active fire as the scoreboard gives
+  // it. wb_rd is x0, the entry's destination, or another register.
   task automatic exhaustive();
-    for (int bits = 0; bits < 256; bits++) begin
+    for (int bits = 0; bits < 512; bits++) begin
       for (int rd_choice = 0; rd_choice < 3; rd_choice++) begin
         randomize_data();
         check_active = bits[0];
@@ -216,13 +242,14 @@ module tb_retire #(
         cap_exec_kill = bits[5];
         cap_exec_redirect = bits[6];
         cap_wb_en = bits[7];
+        comp_wrong = bits[8];
         if (comp_dst == 5'd0) comp_dst = 5'd9;
         case (rd_choice)
           0: cap_wb_rd = 5'd0;
           1: cap_wb_rd = comp_dst;
           default: cap_wb_rd = comp_dst ^ 5'(1 + rnd32() % 31);
         endcase
-        check_case($sformatf("control %02h rd choice %0d", bits, rd_choice));
+        check_case($sformatf("control %03h rd choice %0d", bits, rd_choice));
       end
     end
   endtask
@@ -231,6 +258,9 @@ module tb_retire #(
   task automatic orphan_cases();
     randomize_data();
     check_active = 1'b1;
+    comp_wrong = 1'b0;
+    cap_exec_kill = 1'b0;
+    cap_exec_redirect = 1'b0;
     comp_dst = 5'd7;
     // Writeback with no completion.
     {cap_exec_fire, comp_valid, comp_tracked, comp_dst_valid} = 4'b0000;
@@ -245,9 +275,11 @@ module tb_retire #(
     {cap_exec_fire, comp_valid, comp_tracked, comp_dst_valid} = 4'b1110;
     #1 if (orphan_flag !== 1'b1) $fatal(1, "orphan: entry without destination not flagged");
     check_case("no destination");
-    // Stored entry with another destination.
+    // Stored entry with another destination: ORPHAN, and its own write is not LOST_WB.
     {comp_dst_valid, cap_wb_rd} = {1'b1, 5'd8};
-    #1 if (orphan_flag !== 1'b1) $fatal(1, "orphan: other destination not flagged");
+    #1
+      if (orphan_flag !== 1'b1 || lost_wb_flag !== 1'b0)
+        $fatal(1, "orphan: other destination not flagged, or flagged as lost writeback");
     check_case("other destination");
     // Matching destination: fine, killed or not.
     cap_wb_rd = 5'd7;
@@ -259,12 +291,67 @@ module tb_retire #(
     check_case("untracked");
     // x0 writes are never register writes.
     {cap_exec_fire, comp_valid, cap_wb_rd} = {1'b0, 1'b0, 5'd0};
-    #1 if (orphan_flag !== 1'b0 || ev_valid !== 1'b0) $fatal(1, "orphan: x0 write flagged");
+    #1
+      if (orphan_flag !== 1'b0 || ev_valid !== 1'b0 || reg_write !== 1'b0)
+        $fatal(1, "orphan: x0 write flagged");
     check_case("x0");
-    // Inactive cycle: nothing.
+    // Inactive cycle: nothing, but reg_write is not gated by the active cycle.
     {check_active, cap_wb_rd} = {1'b0, 5'd3};
-    #1 if (orphan_flag !== 1'b0) $fatal(1, "orphan: inactive cycle flagged");
+    #1
+      if (orphan_flag !== 1'b0 || reg_write !== 1'b1)
+        $fatal(1, "orphan: inactive cycle flagged, or reg_write gated");
     check_case("inactive");
+  endtask
+
+  // The LOST_WB cases one by one: a stored right-path entry with a destination completing
+  // without kill and without a register write.
+  task automatic lost_wb_cases();
+    randomize_data();
+    check_active = 1'b1;
+    comp_dst = 5'd12;
+    {cap_exec_fire, comp_valid, comp_tracked, comp_wrong, comp_dst_valid} = 5'b11101;
+    {cap_exec_kill, cap_exec_redirect} = 2'b00;
+    {cap_wb_en, cap_wb_rd} = {1'b0, 5'd12};
+    #1
+      if (lost_wb_flag !== 1'b1 || ev_pc !== comp_pc || ev_instr !== comp_instr)
+        $fatal(1, "lost_wb: no writeback not flagged, or the entry not reported");
+    check_case("no writeback");
+    // A writeback to x0 is no register write: still lost.
+    {cap_wb_en, cap_wb_rd} = {1'b1, 5'd0};
+    #1 if (lost_wb_flag !== 1'b1) $fatal(1, "lost_wb: x0 writeback taken as the entry's write");
+    check_case("x0 writeback");
+    // The entry's write: not lost.
+    cap_wb_rd = 5'd12;
+    #1 if (lost_wb_flag !== 1'b0 || orphan_flag !== 1'b0) $fatal(1, "lost_wb: own write flagged");
+    check_case("own write");
+    // Redirecting completion without write: lost just the same.
+    {cap_wb_en, cap_exec_redirect} = 2'b01;
+    #1 if (lost_wb_flag !== 1'b1) $fatal(1, "lost_wb: redirecting completion not flagged");
+    check_case("redirect, no write");
+    // Killed, wrong-path, untracked, without destination, inactive: not checked.
+    cap_exec_kill = 1'b1;
+    #1 if (lost_wb_flag !== 1'b0) $fatal(1, "lost_wb: killed completion flagged");
+    check_case("killed");
+    {cap_exec_kill, comp_wrong} = 2'b01;
+    #1 if (lost_wb_flag !== 1'b0) $fatal(1, "lost_wb: wrong-path completion flagged");
+    check_case("wrong path");
+    {comp_wrong, comp_tracked} = 2'b00;
+    #1
+      if (lost_wb_flag !== 1'b0 || ev_pc !== expected_pc || ev_instr !== 32'd0)
+        $fatal(1, "lost_wb: untracked completion flagged, or not reported as the expected PC");
+    check_case("untracked");
+    {comp_tracked, comp_dst_valid} = 2'b10;
+    #1 if (lost_wb_flag !== 1'b0) $fatal(1, "lost_wb: entry without destination flagged");
+    check_case("no destination");
+    {comp_dst_valid, check_active} = 2'b10;
+    #1 if (lost_wb_flag !== 1'b0) $fatal(1, "lost_wb: inactive cycle flagged");
+    check_case("inactive");
+    // No completion at all: the reported identity is the expected PC and instr 0.
+    {check_active, cap_exec_fire, comp_valid, comp_tracked} = 4'b1000;
+    #1
+      if (lost_wb_flag !== 1'b0 || ev_pc !== expected_pc || ev_instr !== 32'd0)
+        $fatal(1, "lost_wb: no completion flagged, or not reported as the expected PC");
+    check_case("no completion");
   endtask
 
   // ------------------------------------------------------------------ random
@@ -275,7 +362,9 @@ module tb_retire #(
       check_active = chance(90);
       cap_exec_fire = chance(60);
       comp_valid = check_active && cap_exec_fire && chance(90);
-      comp_tracked = chance(80);
+      // Outside the scoreboard's contract now and then: tracked without comp_valid.
+      comp_tracked = chance(80) && (comp_valid || chance(10));
+      comp_wrong = comp_tracked && chance(25);
       comp_dst_valid = chance(70);
       cap_exec_kill = chance(25);
       cap_exec_redirect = chance(30);
@@ -289,10 +378,13 @@ module tb_retire #(
     @(negedge clk);
     exhaustive();
     orphan_cases();
+    lost_wb_cases();
     random_phase(64'h0F1E_2D3C_4B5A_6978);
     random_phase(64'h1357_9BDF_2468_ACE0);
-    if (orphan_count < 1000) $fatal(1, "too few orphan cases: %0d", orphan_count);
-    $display("retire XLEN=%0d: %0d cases, %0d orphan", XLEN, case_count, orphan_count);
+    if (orphan_count < 1000 || lost_wb_count < 1000)
+      $fatal(1, "too few cases: %0d orphan, %0d lost writeback", orphan_count, lost_wb_count);
+    $display("retire XLEN=%0d: %0d cases, %0d orphan, %0d lost writeback", XLEN, case_count,
+             orphan_count, lost_wb_count);
     $display("TEST PASSED");
     $finish;
   end

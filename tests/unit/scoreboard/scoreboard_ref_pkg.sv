@@ -1,5 +1,6 @@
 // Cycle-accurate reference of the shadow scoreboard, written from the block specification:
-// insert, oldest-first remove, search with the bypass table, wrong-path bits, the untracked mode.
+// insert, oldest-first remove, search with the bypass table, wrong-path bits, the untracked mode,
+// and the static target (pc + dec_offset and "offset is 4") stored with each entry at issue.
 `include "apron_defs.vh"
 package scoreboard_ref_pkg;
 
@@ -20,6 +21,7 @@ package scoreboard_ref_pkg;
     logic        rs2_used;
     logic [4:0]  rd;
     logic        rd_used;
+    logic [20:0] offset;
     logic        fire;
     logic        kill;
     logic        redirect;
@@ -38,6 +40,8 @@ package scoreboard_ref_pkg;
     logic [4:0]  dst;
     logic        dst_valid;
     logic        wrong;
+    logic [63:0] static_target;  // compared modulo 2^XLEN
+    logic        offset_is_4;
   } entry_t;
 
   // Every output of the scoreboard for one cycle.
@@ -106,6 +110,8 @@ package scoreboard_ref_pkg;
       new_entry.kind = pins.kind;
       new_entry.dst = pins.rd;
       new_entry.dst_valid = pins.rd_used;
+      new_entry.static_target = pins.pc + {{43{pins.offset[20]}}, pins.offset};
+      new_entry.offset_is_4 = (pins.offset == 21'd4);
       // Wrong by epoch, unless the monitor epoch is not yet set (the first issue is right-path).
       new_entry.wrong = pins.mon_epoch_valid &&
           (epoch_mask(pins.decode_epoch) != epoch_mask(pins.mon_epoch));
@@ -224,6 +230,12 @@ package scoreboard_ref_pkg;
       pins.rs1_used = (rs1 >= 0);
       pins.rs2 = (rs2 >= 0) ? 5'(rs2) : 5'(rng_next());
       pins.rs2_used = (rs2 >= 0);
+      // Any offset, as the decoder gives for BRANCH and JAL; 4 and small negatives often.
+      case (rng_next() % 4)
+        0: pins.offset = 21'd4;
+        1: pins.offset = 21'h1FFFF0 - 21'(rng_next() % 64);
+        default: pins.offset = 21'(rng_next());
+      endcase
       return pins;
     endfunction
 

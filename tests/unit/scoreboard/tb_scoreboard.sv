@@ -26,6 +26,7 @@ module tb_scoreboard #(
   logic                         dec_rs2_used;
   logic [                  4:0] dec_rd;
   logic                         dec_rd_used;
+  logic [                 20:0] dec_offset;
   logic                         cap_exec_fire;
   logic                         cap_exec_kill;
   logic                         cap_exec_redirect;
@@ -39,6 +40,8 @@ module tb_scoreboard #(
   logic [                  4:0] comp_dst;
   logic                         comp_dst_valid;
   logic                         comp_wrong;
+  logic [             XLEN-1:0] comp_static_target;
+  logic                         comp_offset_is_4;
   logic                         old_valid;
   logic [             XLEN-1:0] old_pc;
   logic [                 31:0] old_instr;
@@ -56,44 +59,47 @@ module tb_scoreboard #(
       .BYPASS (BYPASS),
       .EPOCH_W(EPOCH_W)
   ) dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .check_active     (check_active),
-      .cap_decode_fire  (cap_decode_fire),
-      .cap_decode_pc    (cap_decode_pc),
-      .cap_decode_instr (cap_decode_instr),
-      .cap_decode_epoch (cap_decode_epoch),
-      .dec_known        (dec_known),
-      .dec_kind         (dec_kind),
-      .dec_rs1          (dec_rs1),
-      .dec_rs1_used     (dec_rs1_used),
-      .dec_rs2          (dec_rs2),
-      .dec_rs2_used     (dec_rs2_used),
-      .dec_rd           (dec_rd),
-      .dec_rd_used      (dec_rd_used),
-      .cap_exec_fire    (cap_exec_fire),
-      .cap_exec_kill    (cap_exec_kill),
-      .cap_exec_redirect(cap_exec_redirect),
-      .mon_epoch        (mon_epoch),
-      .mon_epoch_valid  (mon_epoch_valid),
-      .comp_valid       (comp_valid),
-      .comp_tracked     (comp_tracked),
-      .comp_pc          (comp_pc),
-      .comp_instr       (comp_instr),
-      .comp_kind        (comp_kind),
-      .comp_dst         (comp_dst),
-      .comp_dst_valid   (comp_dst_valid),
-      .comp_wrong       (comp_wrong),
-      .old_valid        (old_valid),
-      .old_pc           (old_pc),
-      .old_instr        (old_instr),
-      .old_wrong        (old_wrong),
-      .rp_redirect      (rp_redirect),
-      .raw_flag         (raw_flag),
-      .overrun_flag     (overrun_flag),
-      .underrun_flag    (underrun_flag),
-      .untracked_mode   (untracked_mode),
-      .inflight_count   (inflight_count)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .check_active      (check_active),
+      .cap_decode_fire   (cap_decode_fire),
+      .cap_decode_pc     (cap_decode_pc),
+      .cap_decode_instr  (cap_decode_instr),
+      .cap_decode_epoch  (cap_decode_epoch),
+      .dec_known         (dec_known),
+      .dec_kind          (dec_kind),
+      .dec_rs1           (dec_rs1),
+      .dec_rs1_used      (dec_rs1_used),
+      .dec_rs2           (dec_rs2),
+      .dec_rs2_used      (dec_rs2_used),
+      .dec_rd            (dec_rd),
+      .dec_rd_used       (dec_rd_used),
+      .dec_offset        (dec_offset),
+      .cap_exec_fire     (cap_exec_fire),
+      .cap_exec_kill     (cap_exec_kill),
+      .cap_exec_redirect (cap_exec_redirect),
+      .mon_epoch         (mon_epoch),
+      .mon_epoch_valid   (mon_epoch_valid),
+      .comp_valid        (comp_valid),
+      .comp_tracked      (comp_tracked),
+      .comp_pc           (comp_pc),
+      .comp_instr        (comp_instr),
+      .comp_kind         (comp_kind),
+      .comp_dst          (comp_dst),
+      .comp_dst_valid    (comp_dst_valid),
+      .comp_wrong        (comp_wrong),
+      .comp_static_target(comp_static_target),
+      .comp_offset_is_4  (comp_offset_is_4),
+      .old_valid         (old_valid),
+      .old_pc            (old_pc),
+      .old_instr         (old_instr),
+      .old_wrong         (old_wrong),
+      .rp_redirect       (rp_redirect),
+      .raw_flag          (raw_flag),
+      .overrun_flag      (overrun_flag),
+      .underrun_flag     (underrun_flag),
+      .untracked_mode    (untracked_mode),
+      .inflight_count    (inflight_count)
   );
 
   always #5 clk = ~clk;
@@ -138,6 +144,8 @@ module tb_scoreboard #(
       compare("comp_dst_valid", 64'(want.comp.dst_valid), 64'(comp_dst_valid));
       if (want.comp.dst_valid) compare("comp_dst", 64'(want.comp.dst), 64'(comp_dst));
       compare("comp_wrong", 64'(want.comp.wrong), 64'(comp_wrong));
+      compare("comp_static_target", xlen_bits(want.comp.static_target), 64'(comp_static_target));
+      compare("comp_offset_is_4", 64'(want.comp.offset_is_4), 64'(comp_offset_is_4));
     end else if (want.comp_valid) begin
       compare("comp_wrong (untracked completion)", 0, 64'(comp_wrong));
     end
@@ -193,6 +201,8 @@ module tb_scoreboard #(
     dec_rs2_used = pins.rs2_used;
     dec_rd = pins.rd;
     dec_rd_used = pins.rd_used;
+    // dec_offset is the decoder's output in every cycle; without an issue it is don't care.
+    dec_offset = pins.issue ? pins.offset : 21'(tb_util::rng_next());
     cap_exec_fire = pins.fire;
     cap_exec_kill = pins.kill;
     cap_exec_redirect = pins.redirect;

@@ -4,4 +4,4 @@ sva/apron_sync_fifo_sva.sv
 tests/unit/sync_fifo/tb_sync_fifo.sv
 --top-module tb_sync_fifo
 -GWIDTH=129
--GDEPTH=16
+-GDEPTH=17

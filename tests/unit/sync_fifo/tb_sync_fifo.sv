@@ -1,5 +1,6 @@
-// Unit test of apron_sync_fifo over apron_ram_1r1w against a reference queue: write-through
-// when empty, write while full with a read, pointer wrap, reset in operation, random traffic.
+// Unit test of apron_sync_fifo over apron_ram_1r1w against a reference queue: room and full
+// from the level alone (never from rd_ready), write-through when empty, no write when full
+// even with a read, pointer wrap, reset in operation, random traffic.
 module tb_sync_fifo #(
     parameter integer WIDTH = 129,
     parameter integer DEPTH = 16
@@ -49,7 +50,9 @@ module tb_sync_fifo #(
   int unsigned writes_done = 0;
   int unsigned reads_done = 0;
   int unsigned through_done = 0;
-  int unsigned full_write_read = 0;
+  int unsigned last_slot_write_read = 0;  // a write and a read at level DEPTH - 1
+  int unsigned full_with_read = 0;  // full with rd_ready high: still no room
+  int unsigned full_cycles = 0;
 
   // Stimulus for the next cycle.
   bit stim_rst_n = 1'b0;
@@ -72,8 +75,9 @@ module tb_sync_fifo #(
     return word;
   endfunction
 
-  function automatic bit ref_room(bit read_ready);
-    return (ref_queue.size() < DEPTH) || read_ready;
+  // Room from the registered level only: a full FIFO takes no write even while it is read.
+  function automatic bit ref_room();
+    return ref_queue.size() < DEPTH;
   endfunction
 
   task automatic fail(string signal, logic [WIDTH-1:0] expected, logic [WIDTH-1:0] got);
@@ -92,7 +96,7 @@ module tb_sync_fifo #(
     rd_ready = stim_rd;
     wr_data  = random_word();
     #2;
-    if (stim_rst_n && stim_wr && !ref_room(stim_rd))
+    if (stim_rst_n && stim_wr && !ref_room())
       $fatal(1, "cycle %0d: bench error, write without room requested", bench_cycle);
     read_fire = ((ref_queue.size() != 0) || stim_wr) && stim_rd;
     expected_head = (ref_queue.size() != 0) ? ref_queue[0] : wr_data;
@@ -100,8 +104,11 @@ module tb_sync_fifo #(
       if (level !== 6'(ref_queue.size())) fail("level", WIDTH'(ref_queue.size()), WIDTH'(level));
       if (full !== (ref_queue.size() == DEPTH))
         fail("full", WIDTH'(ref_queue.size() == DEPTH), WIDTH'(full));
-      if (wr_room !== ref_room(stim_rd))
-        fail("wr_room", WIDTH'(ref_room(stim_rd)), WIDTH'(wr_room));
+      if (wr_room !== ref_room()) fail("wr_room", WIDTH'(ref_room()), WIDTH'(wr_room));
+      if (ref_queue.size() == DEPTH) begin
+        full_cycles++;
+        if (stim_rd) full_with_read++;
+      end
       if (rd_valid !== ((ref_queue.size() != 0) || stim_wr))
         fail("rd_valid", WIDTH'((ref_queue.size() != 0) || stim_wr), WIDTH'(rd_valid));
       if (rd_valid && (rd_data !== expected_head)) fail("rd_data", expected_head, rd_data);
@@ -114,7 +121,7 @@ module tb_sync_fifo #(
         ref_queue.push_back(wr_data);
         writes_done++;
         if (read_fire && (ref_queue.size() == 1)) through_done++;
-        if (read_fire && (ref_queue.size() == DEPTH + 1)) full_write_read++;
+        if (read_fire && (ref_queue.size() == DEPTH)) last_slot_write_read++;
       end
       if (read_fire) begin
         void'(ref_queue.pop_front());
@@ -140,15 +147,27 @@ module tb_sync_fifo #(
     repeat (3) cycle_with(1'b0, 1'b1);
     // Write-through: the word written passes straight to the reader, the level stays zero.
     repeat (5) cycle_with(1'b1, 1'b1);
-    // Fill to DEPTH without reads, then see room fall.
+    // Fill to DEPTH without reads, then see room fall, with rd_ready low and high alike.
     repeat (DEPTH) cycle_with(1'b1, 1'b0);
     cycle_with(1'b0, 1'b0);
-    if (wr_room !== 1'b0) fail("wr_room when full without a read", '0, WIDTH'(wr_room));
-    // Full: a write is accepted only with a read in the same cycle.
+    if (wr_room !== 1'b0 || full !== 1'b1)
+      fail("wr_room/full when full without a read", 1, {wr_room, full});
+    // Full with rd_ready high: still no room in this cycle (the reference checks wr_room).
+    cycle_with(1'b0, 1'b1);
+    // One slot free after that read: a write and a read in each cycle keep the level.
     repeat (3 * DEPTH) cycle_with(1'b1, 1'b1);
+    // Full again: rd_ready high does not give room in the same cycle.
+    cycle_with(1'b1, 1'b0);
+    repeat (3) begin
+      cycle_with(1'b0, 1'b1);
+      cycle_with(1'b1, 1'b0);
+    end
+    repeat (4) cycle_with(1'b0, 1'b1);
+    repeat (4) cycle_with(ref_room(), 1'b0);
+    repeat (2) cycle_with(ref_room(), 1'b1);
     // Drain, then refill partly and wrap the pointers many times at every fill level.
     repeat (DEPTH + 2) cycle_with(1'b0, 1'b1);
-    for (int fill = 1; fill <= DEPTH; fill++) begin
+    for (int fill = 1; fill < DEPTH; fill++) begin
       repeat (fill) cycle_with(1'b1, 1'b0);
       repeat (2 * DEPTH + 1) cycle_with(1'b1, 1'b1);
       repeat (fill) cycle_with(1'b0, 1'b1);
@@ -166,7 +185,7 @@ module tb_sync_fifo #(
                               int unsigned read_per_mille, int unsigned reset_per_mille);
     repeat (cycles) begin
       bit read = chance(read_per_mille);
-      bit write = chance(write_per_mille) && ref_room(read);
+      bit write = chance(write_per_mille) && ref_room();
       if (chance(reset_per_mille)) reset_for(1 + rand32() % 3);
       cycle_with(write, read);
     end
@@ -186,11 +205,16 @@ module tb_sync_fifo #(
       random_phase(5000, 950, 950, 3);
     end
     $display(
-        "sync_fifo WIDTH %0d DEPTH %0d: %0d writes, %0d reads, %0d write-through, %0d full write+read",
-        WIDTH, DEPTH, writes_done, reads_done, through_done, full_write_read);
-    if ((through_done == 0) || (full_write_read == 0))
+        "sync_fifo WIDTH %0d DEPTH %0d: %0d writes, %0d reads, %0d write-through, %0d write+read at DEPTH - 1, %0d full cycles (%0d with rd_ready)",
+        WIDTH, DEPTH, writes_done, reads_done, through_done, last_slot_write_read, full_cycles,
+        full_with_read);
+    if ((through_done == 0) || (last_slot_write_read == 0) || (full_with_read == 0))
       $fatal(
-          1, "coverage: write-through %0d, full write with read %0d", through_done, full_write_read
+          1,
+          "coverage: write-through %0d, write+read at DEPTH - 1 %0d, full with rd_ready %0d",
+          through_done,
+          last_slot_write_read,
+          full_with_read
       );
     $display("TEST PASSED");
     $finish;

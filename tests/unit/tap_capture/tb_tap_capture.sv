@@ -1,5 +1,6 @@
-// Unit test of apron_tap_capture: every cap_* output is its tap_* input one cycle later, and
-// the valid, fire, enable and pipe_empty bits are 0 after a reset, also a reset in operation.
+// Unit test of apron_tap_capture: every cap_* output is its tap_* input (and cap_trig_in is
+// trig_in) one cycle later, and the valid, fire, enable and pipe_empty bits and cap_trig_in
+// are 0 after a reset, also a reset in operation.
 module tb_tap_capture #(
     parameter int XLEN    = 32,
     parameter int EPOCH_W = 1
@@ -28,6 +29,7 @@ module tb_tap_capture #(
     logic               dmem_valid;
     logic               dmem_write;
     logic               pipe_empty;
+    logic               trig_in;
   } pins_t;
 
   pins_t tap, cap;
@@ -60,6 +62,7 @@ module tb_tap_capture #(
       .tap_dmem_valid   (tap.dmem_valid),
       .tap_dmem_write   (tap.dmem_write),
       .tap_pipe_empty   (tap.pipe_empty),
+      .trig_in          (tap.trig_in),
       .cap_fetch_valid  (cap.fetch_valid),
       .cap_fetch_pc     (cap.fetch_pc),
       .cap_fetch_epoch  (cap.fetch_epoch),
@@ -76,7 +79,8 @@ module tb_tap_capture #(
       .cap_wb_data      (cap.wb_data),
       .cap_dmem_valid   (cap.dmem_valid),
       .cap_dmem_write   (cap.dmem_write),
-      .cap_pipe_empty   (cap.pipe_empty)
+      .cap_pipe_empty   (cap.pipe_empty),
+      .cap_trig_in      (cap.trig_in)
   );
 
   always #5 clk = ~clk;
@@ -119,6 +123,7 @@ module tb_tap_capture #(
       compare("cap_wb_en after reset", 0, 64'(cap.wb_en));
       compare("cap_dmem_valid after reset", 0, 64'(cap.dmem_valid));
       compare("cap_pipe_empty after reset", 0, 64'(cap.pipe_empty));
+      compare("cap_trig_in after reset", 0, 64'(cap.trig_in));
     end else if (expected_known) begin
       compare("cap_fetch_valid", 64'(expected.fetch_valid), 64'(cap.fetch_valid));
       compare("cap_fetch_pc", 64'(expected.fetch_pc), 64'(cap.fetch_pc));
@@ -137,6 +142,7 @@ module tb_tap_capture #(
       compare("cap_dmem_valid", 64'(expected.dmem_valid), 64'(cap.dmem_valid));
       compare("cap_dmem_write", 64'(expected.dmem_write), 64'(cap.dmem_write));
       compare("cap_pipe_empty", 64'(expected.pipe_empty), 64'(cap.pipe_empty));
+      compare("cap_trig_in", 64'(expected.trig_in), 64'(cap.trig_in));
     end
   endtask
 

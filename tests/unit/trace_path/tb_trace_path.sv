@@ -1,7 +1,9 @@
 // Trace path test: apron_timebase, apron_packer, apron_sync_fifo and apron_axis_master wired as
-// in the top level and driven at the packer's capture-stage inputs. A cycle-accurate reference of
-// the record rules, the FIFO and the output register, written from the block specification,
-// predicts every packer output and every stream beat; the spec's stream targets are measured.
+// in the top level (the FIFO with FIFO_DEPTH + 1 entries) and driven at the packer's capture-stage
+// inputs. A cycle-accurate reference of the record rules, the FIFO and the output register,
+// written from the block specification, predicts every packer output and every stream beat; the
+// spec's stream targets are measured. With EXT_TIMEBASE 1 the absolute times are the shared time
+// ts_value, which steps by one a cycle through resets.
 `include "apron_defs.vh"
 
 module tb_trace_path #(
@@ -9,8 +11,11 @@ module tb_trace_path #(
     parameter integer TDATA_WIDTH   = 128,
     parameter integer FIFO_DEPTH    = 16,
     parameter integer EPOCH_W       = 1,
+    parameter integer EXT_TIMEBASE  = 0,
     parameter integer RANDOM_CYCLES = 40000
 );
+  // The FIFO holds FIFO_DEPTH + 1 records, not counting the output register.
+  localparam integer Capacity = FIFO_DEPTH + 1;
 
   localparam longint unsigned DeltaMax = 64'(`APRON_DELTA_MAX);
   localparam longint unsigned WatchdogCycles = 4_000_000;
@@ -18,7 +23,16 @@ module tb_trace_path #(
   // The parameter word of the specification's table, for this configuration (SB_SIZE 2,
   // BYPASS 0, REDIRECT_LAT 1, NREGS 32).
   localparam logic [31:0] ParamWord = {
-    12'd0, 6'(FIFO_DEPTH), (TDATA_WIDTH == 256), 2'd1, 2'd0, 3'(EPOCH_W), 4'd2, 1'b0, (XLEN == 64)
+    11'd0,
+    (EXT_TIMEBASE != 0),
+    6'(FIFO_DEPTH),
+    (TDATA_WIDTH == 256),
+    2'd1,
+    2'd0,
+    3'(EPOCH_W),
+    4'd2,
+    1'b0,
+    (XLEN == 64)
   };
 
   // ------------------------------------------------------------------ DUT, wired as the top level
@@ -37,7 +51,7 @@ module tb_trace_path #(
   logic [       XLEN-1:0] ev_wb_data = '0;
   logic                   ev_redirect = 1'b0;
   logic                   ev_untracked = 1'b0;
-  logic [            6:0] cycle_class = '0;
+  logic [            7:0] cycle_class = '0;
   logic                   cycle_underrun = 1'b0;
   logic [       XLEN-1:0] cycle_pc = '0;
   logic [           31:0] cycle_instr = '0;
@@ -45,10 +59,12 @@ module tb_trace_path #(
   logic                   mode_viol_records = 1'b1;
   logic [            3:0] mode_packet_log2 = '0;
   logic                   m_axis_tready = 1'b0;
+  logic [           63:0] ts_value = '0;
 
   wire  [           63:0] cycle_count;
   wire  [           63:0] elapsed;
   wire                    delta_sat;
+  wire                    ts_step_err;
   wire                    start_write;
   wire                    pack_write;
   wire                    fifo_wr_en;
@@ -67,14 +83,19 @@ module tb_trace_path #(
   wire  [TDATA_WIDTH-1:0] m_axis_tdata;
   wire                    m_axis_tlast;
 
-  apron_timebase u_timebase (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start_write(start_write),
-      .pack_write (pack_write),
-      .cycle_count(cycle_count),
-      .elapsed    (elapsed),
-      .delta_sat  (delta_sat)
+  apron_timebase #(
+      .EXT_TIMEBASE(EXT_TIMEBASE)
+  ) u_timebase (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ts_value     (ts_value),
+      .ts_step_clear(1'b0),
+      .start_write  (start_write),
+      .pack_write   (pack_write),
+      .cycle_count  (cycle_count),
+      .elapsed      (elapsed),
+      .delta_sat    (delta_sat),
+      .ts_step_err  (ts_step_err)
   );
 
   apron_packer #(
@@ -122,7 +143,7 @@ module tb_trace_path #(
 
   apron_sync_fifo #(
       .WIDTH(TDATA_WIDTH + 1),
-      .DEPTH(FIFO_DEPTH)
+      .DEPTH(FIFO_DEPTH + 1)
   ) u_sync_fifo (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -173,7 +194,7 @@ module tb_trace_path #(
     logic [XLEN-1:0] ev_wb_data;
     logic            ev_redirect;
     logic            ev_untracked;
-    logic [6:0]      cls;
+    logic [7:0]      cls;
     logic            underrun;
     logic [XLEN-1:0] cls_pc;
     logic [31:0]     cls_instr;
@@ -192,6 +213,14 @@ module tb_trace_path #(
   // The cycle being driven: cycle 0 is the first cycle after reset.
   longint unsigned ref_cycle = 0;
   bit ref_defined = 1'b0;
+  // Absolute time: cycle_count of this cycle and of the previous one (the packer stage's event
+  // cycle). Without the shared timebase it is the cycle number; with it, ts_value of the
+  // previous cycle.
+  longint unsigned ref_time = 0;
+  longint unsigned ref_prev_time = 0;
+  bit ref_time_known = 1'b0;
+  longint unsigned ts_next = 64'hFFFF_FFFF_FFFF_0000;  // crosses 2^64 early
+  longint unsigned ts_applied = 0;
   // Packer stage: the capture-stage event of the previous cycle.
   capture_event_t ref_reg;
   bit ref_end_waiting = 1'b0;
@@ -276,16 +305,16 @@ module tb_trace_path #(
 
   // ------------------------------------------------------------------ record formats
   function automatic logic [TDATA_WIDTH-1:0] header_record(
-      logic [3:0] rec_type, logic [6:0] cls, logic underrun, logic wb, logic redirect,
+      logic [3:0] rec_type, logic [7:0] cls, logic underrun, logic wb, logic redirect,
       logic untracked, logic [15:0] delta, logic [31:0] instr, logic [XLEN-1:0] pc,
       logic [XLEN-1:0] wb_data);
     logic [TDATA_WIDTH-1:0] rec = '0;
     rec[3:0] = rec_type;
-    rec[10:4] = cls;
-    rec[11] = underrun;
-    rec[12] = wb;
-    rec[13] = redirect;
-    rec[14] = untracked;
+    rec[11:4] = cls;
+    rec[12] = underrun;
+    rec[13] = wb;
+    rec[14] = redirect;
+    rec[15] = untracked;
     rec[31:16] = delta;
     rec[63:32] = instr;
     rec[64+:XLEN] = pc;
@@ -318,14 +347,14 @@ module tb_trace_path #(
     logic [3:0] cr_type = 4'd0;
     logic [TDATA_WIDTH-1:0] cr_data = '0;
 
-    exp_room = (ref_fifo.size() < FIFO_DEPTH) || !ref_out_valid || stim_tready;
-    // Arming looks at the FIFO's registered fullness only, never at tready.
-    exp_start_ok = !ref_drops_waiting && !end_due && (ref_fifo.size() < FIFO_DEPTH);
+    // Room and arming look at the FIFO's registered level only, never at tready.
+    exp_room = ref_fifo.size() < Capacity;
+    exp_start_ok = !ref_drops_waiting && !end_due && (ref_fifo.size() < Capacity);
 
     if (ref_reg.active) begin
       if (ref_reg.ev_valid && !ref_reg.ev_killed) cr_type = `APRON_REC_RETIRE;
       else if (ref_reg.ev_valid && stim_mode_killed) cr_type = `APRON_REC_KILLED;
-      else if (stim_mode_viol && (ref_reg.cls != 7'd0)) cr_type = `APRON_REC_VIOLATION;
+      else if (stim_mode_viol && (ref_reg.cls != 8'd0)) cr_type = `APRON_REC_VIOLATION;
       else if (ref_last_known && (ref_elapsed == DeltaMax) && !ref_drops_waiting)
         cr_type = `APRON_REC_EXTENSION;
     end
@@ -366,14 +395,14 @@ module tb_trace_path #(
           '0
       );
       `APRON_REC_EXTENSION:
-      cr_data = header_record(cr_type, 7'd0, 1'b0, 1'b0, 1'b0, 1'b0, 16'hFFFF, 32'd0, '0, '0);
+      cr_data = header_record(cr_type, 8'd0, 1'b0, 1'b0, 1'b0, 1'b0, 16'hFFFF, 32'd0, '0, '0);
       default: cr_data = '0;
     endcase
 
     exp_wr_en = 1'b0;
     exp_wr_data = '0;
     exp_wr_last = 1'b0;
-    exp_wr_tag = ref_cycle - 1;
+    exp_wr_tag = ref_prev_time;
     exp_start_write = 1'b0;
     exp_pack_write = 1'b0;
     exp_drop = 1'b0;
@@ -392,9 +421,9 @@ module tb_trace_path #(
         $fatal(1, "cycle %0d: bench error, arming while the trace path is not idle", ref_cycle);
       exp_wr_en = 1'b1;
       exp_start_write = 1'b1;
-      exp_wr_data = wide_record(`APRON_REC_START, 4'(stim_epoch), ParamWord, ref_cycle);
+      exp_wr_data = wide_record(`APRON_REC_START, 4'(stim_epoch), ParamWord, ref_time);
       exp_wr_last = packet_last(0, stim_mode_log2);
-      exp_wr_tag = ref_cycle;
+      exp_wr_tag = ref_time;
       next_last_event = ref_cycle;
       next_last_known = 1'b1;
       next_record_index = 1;
@@ -452,8 +481,9 @@ module tb_trace_path #(
 
   task automatic ref_check();
     logic [63:0] exp_elapsed = ref_cycle - 1 - ref_last_event;
-    if (cycle_count !== ref_cycle)
-      fail("cycle_count", (TDATA_WIDTH + 1)'(ref_cycle), (TDATA_WIDTH + 1)'(cycle_count));
+    if (ref_time_known && cycle_count !== ref_time)
+      fail("cycle_count", (TDATA_WIDTH + 1)'(ref_time), (TDATA_WIDTH + 1)'(cycle_count));
+    if (ts_step_err !== 1'b0) fail("ts_step_err with the shared time stepping by one", 0, 1);
     if (ref_last_known) begin
       if (elapsed !== exp_elapsed)
         fail("elapsed", (TDATA_WIDTH + 1)'(exp_elapsed), (TDATA_WIDTH + 1)'(elapsed));
@@ -540,6 +570,17 @@ module tb_trace_path #(
 
   task automatic ref_advance();
     bit read_fire = exp_rd_valid && exp_rd_ready;
+    ref_prev_time = ref_time;
+    if (EXT_TIMEBASE != 0) begin
+      // The sample loads in every cycle, reset cycles included.
+      ref_time = ts_applied;
+      ref_time_known = 1'b1;
+    end else if (!stim_rst_n) begin
+      ref_time = 0;
+      ref_time_known = 1'b1;
+    end else begin
+      ref_time = ref_time + 1;
+    end
     if (!stim_rst_n) begin
       ref_defined = 1'b1;
       ref_cycle = 0;
@@ -565,7 +606,7 @@ module tb_trace_path #(
     if (exp_wr_en && exp_wr_data[3:0] == `APRON_REC_END && !ref_reg.session_end) end_waits++;
     if (exp_drop && !exp_wr_en && (exp_cr_type == `APRON_REC_EXTENSION)) extensions_dropped++;
     if (exp_wr_en && read_fire && ref_fifo.size() == 0) write_through_loads++;
-    if (exp_wr_en && read_fire && ref_fifo.size() == FIFO_DEPTH) full_write_reads++;
+    if (exp_wr_en && read_fire && ref_fifo.size() == Capacity - 1) full_write_reads++;
     if (!ref_reg.active && (ref_reg.ev_valid || ref_reg.cls != 0)) bad_inactive_events++;
     ref_cycle++;
     if (exp_start_write) session_log2.push_back(stim_mode_log2);
@@ -601,6 +642,10 @@ module tb_trace_path #(
     #1;
     rst_n             = stim_rst_n;
     m_axis_tready     = stim_tready;
+    // The shared time steps by one a cycle; without the shared timebase it is unused noise.
+    ts_applied        = ts_next;
+    ts_value          = (EXT_TIMEBASE != 0) ? ts_next : {rand32(), rand32()};
+    ts_next           = ts_next + 1;
     arm_start         = stim_arm;
     check_active      = stim_ev.active;
     session_end       = stim_ev.session_end;
@@ -642,7 +687,7 @@ module tb_trace_path #(
     event_value.ev_wb_data   = random_xlen();
     event_value.ev_redirect  = chance(500);
     event_value.ev_untracked = chance(500);
-    event_value.cls          = 7'd0;
+    event_value.cls          = 8'd0;
     event_value.underrun     = 1'b0;
     event_value.cls_pc       = random_xlen();
     event_value.cls_instr    = rand32();
@@ -658,7 +703,7 @@ module tb_trace_path #(
     event_value.ev_redirect = event_value.ev_valid && !event_value.ev_killed && chance(150);
     event_value.ev_wb = event_value.ev_valid && chance(500);
     event_value.ev_untracked = event_value.ev_valid && chance(60);
-    if (chance(viol_per_mille)) event_value.cls = 7'(1 + rand32() % 127);
+    if (chance(viol_per_mille)) event_value.cls = 8'(1 + rand32() % 255);
     event_value.underrun = !event_value.ev_valid && event_value.cls[6] && chance(300);
     return event_value;
   endfunction
@@ -703,12 +748,13 @@ module tb_trace_path #(
 
   // Arming cycle: the bench plays the arming controller, so it arms only with trace_start_ok.
   task automatic arm_session(bit with_event);
-    // Arming waits for a FIFO below FIFO_DEPTH (a registered condition, whatever tready does).
+    // Arming waits for a FIFO below FIFO_DEPTH + 1 (a registered condition, whatever tready
+    // does).
     while (!ref_drops_waiting && !ref_reg.session_end && !ref_end_waiting
-           && (ref_fifo.size() >= FIFO_DEPTH) && stim_tready)
+           && (ref_fifo.size() >= Capacity) && stim_tready)
       quiet_cycles(1, 1'b0);
     if (!(!ref_drops_waiting && !ref_reg.session_end && !ref_end_waiting &&
-          (ref_fifo.size() < FIFO_DEPTH)))
+          (ref_fifo.size() < Capacity)))
       $fatal(1, "cycle %0d: bench error, arm_session while the trace path is busy", ref_cycle);
     stim_ev = with_event ? retire_event() : quiet_event(1'b1);
     stim_arm = 1'b1;
@@ -798,13 +844,18 @@ module tb_trace_path #(
     drain(100);
   endtask
 
-  // A tready-low burst of length burst_cycles at one record a cycle, from a full-rate stream.
-  task automatic burst_trial(int unsigned burst_cycles, output int unsigned drops_in_burst,
-                             output int unsigned first_drop_at);
+  // A tready-low burst of length burst_cycles at one record a cycle, from a full-rate stream,
+  // then one more record with tready at next_tready, then records with tready high until the
+  // drops are reported: the marker's count must be every drop since the burst began, and the
+  // stream must then run one in, one out at a constant level.
+  task automatic burst_trial(int unsigned burst_cycles, bit next_tready,
+                             output int unsigned drops_in_burst, output int unsigned first_drop_at);
+    int unsigned drops_total;
+    int unsigned level_after;
     drops_in_burst = 0;
     first_drop_at = 0;
     stim_tready = 1'b1;
-    retire_cycles(FIFO_DEPTH + 8);
+    retire_cycles(Capacity + 8);
     if ((ref_fifo.size() != 0) || !ref_out_valid)
       $fatal(1, "cycle %0d: bench error, burst does not start from a full-rate stream", ref_cycle);
     for (int i = 0; i < burst_cycles; i++) begin
@@ -816,66 +867,115 @@ module tb_trace_path #(
         drops_in_burst++;
       end
     end
-    stim_tready = 1'b1;
+    drops_total = drops_in_burst;
+    // The record of the next cycle: room is judged from the level at the start of the cycle,
+    // so it is dropped after a burst of FIFO_DEPTH + 1 or more whatever tready does now.
+    stim_tready = next_tready;
     stim_ev = retire_event();
     step();
-    if (burst_cycles > FIFO_DEPTH) begin
-      expect_record("marker after the burst", `APRON_REC_MARKER);
-      if (fifo_wr_data[63:32] !== 32'(burst_cycles - FIFO_DEPTH + 1))
+    if (burst_cycles >= Capacity) begin
+      if (!drop_event || fifo_wr_en)
+        $fatal(
+            1,
+            "cycle %0d: the record after a %0d-cycle burst (tready %0b) was not dropped",
+            ref_cycle - 1,
+            burst_cycles,
+            next_tready
+        );
+    end else if (drops_pending || drop_event || !fifo_wr_en) begin
+      $fatal(1, "cycle %0d: the record after a %0d-cycle burst (tready %0b) found no room",
+             ref_cycle - 1, burst_cycles, next_tready);
+    end
+    if (drop_event) drops_total++;
+    // tready high: records are dropped while the FIFO is full, then the marker reports them.
+    stim_tready = 1'b1;
+    do begin
+      stim_ev = retire_event();
+      step();
+      if (drop_event) drops_total++;
+      if (fifo_wr_en && fifo_wr_data[3:0] == `APRON_REC_MARKER &&
+          fifo_wr_data[63:32] !== 32'(drops_total))
         $fatal(
             1,
             "cycle %0d: marker count after a %0d-cycle burst: expected %0d got %0d",
             ref_cycle - 1,
             burst_cycles,
-            burst_cycles - FIFO_DEPTH + 1,
+            drops_total,
             fifo_wr_data[63:32]
         );
-    end else if (drops_pending || drop_event) begin
-      $fatal(1, "cycle %0d: drops after a %0d-cycle burst", ref_cycle - 1, burst_cycles);
+    end while (ref_drops_waiting);
+    // One record a cycle with tready high: the level holds, nothing is lost.
+    retire_cycles(1);
+    level_after = fifo_level;
+    for (int i = 0; i < 2 * Capacity; i++) begin
+      retire_cycles(1);
+      if (drop_event || fifo_level !== 6'(level_after))
+        $fatal(
+            1,
+            "cycle %0d: steady stream after a burst: level %0d (was %0d), drop %0b",
+            ref_cycle - 1,
+            fifo_level,
+            level_after,
+            drop_event
+        );
     end
+    if (burst_cycles >= FIFO_DEPTH && level_after < FIFO_DEPTH)
+      $fatal(1, "cycle %0d: bench error, the burst did not leave the FIFO filled", ref_cycle - 1);
     // Let the backlog drain with no events.
-    quiet_cycles(FIFO_DEPTH + 4, 1'b1);
+    quiet_cycles(Capacity + 4, 1'b1);
   endtask
 
   task automatic directed_bursts();
     int unsigned lengths[$];
+    bit next_ready[$];
     do_reset(2);
     stim_tready = 1'b1;
     quiet_cycles(1, 1'b0);
     arm_session(1'b0);
-    for (int length = 1; length <= FIFO_DEPTH + 3; length++) lengths.push_back(length);
-    lengths.push_back(FIFO_DEPTH + 7);
-    lengths.push_back(2 * FIFO_DEPTH + 3);
+    for (int length = 1; length <= Capacity + 3; length++) begin
+      lengths.push_back(length);
+      next_ready.push_back(1'b1);
+    end
+    // The two stated limits with tready low in the cycle after the burst as well.
+    lengths.push_back(FIFO_DEPTH);
+    next_ready.push_back(1'b0);
+    lengths.push_back(Capacity);
+    next_ready.push_back(1'b0);
+    lengths.push_back(Capacity + 7);
+    next_ready.push_back(1'b0);
+    lengths.push_back(2 * Capacity + 3);
+    next_ready.push_back(1'b1);
     lengths.push_back(300);
+    next_ready.push_back(1'b1);
     foreach (lengths[i]) begin
       int unsigned drops_in_burst, first_drop_at;
-      burst_trial(lengths[i], drops_in_burst, first_drop_at);
-      if (drops_in_burst != ((lengths[i] > FIFO_DEPTH) ? lengths[i] - FIFO_DEPTH : 0))
+      burst_trial(lengths[i], next_ready[i], drops_in_burst, first_drop_at);
+      if (drops_in_burst != ((lengths[i] > Capacity) ? lengths[i] - Capacity : 0))
         $fatal(
             1,
             "burst of %0d cycles: %0d drops, expected %0d",
             lengths[i],
             drops_in_burst,
-            (lengths[i] > FIFO_DEPTH) ? lengths[i] - FIFO_DEPTH : 0
+            (lengths[i] > Capacity) ? lengths[i] - Capacity : 0
         );
       if (drops_in_burst == 0 && lengths[i] > measured_burst_survived)
         measured_burst_survived = lengths[i];
-      if (lengths[i] == FIFO_DEPTH + 1) measured_first_drop = first_drop_at;
+      if (lengths[i] == Capacity + 1) measured_first_drop = first_drop_at;
     end
-    if (measured_burst_survived != FIFO_DEPTH)
+    if (measured_burst_survived != Capacity)
       $fatal(
           1,
-          "longest lossless tready-low burst %0d cycles, expected FIFO_DEPTH %0d",
+          "longest lossless tready-low burst %0d cycles, expected FIFO_DEPTH + 1 = %0d",
           measured_burst_survived,
-          FIFO_DEPTH
+          Capacity
       );
-    if (measured_first_drop != FIFO_DEPTH + 1)
-      $fatal(1, "first drop in burst cycle %0d, expected %0d", measured_first_drop, FIFO_DEPTH + 1);
+    if (measured_first_drop != Capacity + 1)
+      $fatal(1, "first drop in burst cycle %0d, expected %0d", measured_first_drop, Capacity + 1);
     end_session(1'b1);
     drain(400);
   endtask
 
-  // Fill every slot (FIFO_DEPTH entries and the output register) with records up to cycle 200
+  // Fill every slot (FIFO_DEPTH + 1 entries and the output register) with records up to cycle 200
   // and keep tready low, as the worked example needs: a short session first, then the start at
   // cycle 100 and a retire at cycle 200.
   task automatic worked_example(bit with_room);
@@ -884,14 +984,14 @@ module tb_trace_path #(
     quiet_cycles(1, 1'b0);
     if (!with_room) begin
       arm_session(1'b0);
-      for (int i = 2; i <= FIFO_DEPTH - 2; i++) retire_cycles(1);
+      for (int i = 2; i <= Capacity - 2; i++) retire_cycles(1);
       end_session(1'b0);
     end
     run_quiet_until(100, 1'b0);
     arm_session(1'b0);
     run_quiet_until(200, 1'b1);
     retire_cycles(1);
-    if (!with_room && ((ref_fifo.size() != FIFO_DEPTH - 1) || !ref_out_valid))
+    if (!with_room && ((ref_fifo.size() != Capacity - 1) || !ref_out_valid))
       $fatal(1, "bench error: FIFO level %0d before the retire at 200", ref_fifo.size());
     run_quiet_until(65735, 1'b1);
     quiet_cycles(1, 1'b1);  // event cycle 65735: DELTA_MAX reached with no record
@@ -914,8 +1014,10 @@ module tb_trace_path #(
       $fatal(1, "cycle 65741: the retire of 65740 was not dropped");
     end
     run_quiet_until(65800, 1'b1);
+    // Room is judged from the level at the start of a cycle: tready rises in cycle 65800, so the
+    // packer cycle of event cycle 65800 is the first with room.
+    stim_tready = 1'b1;
     retire_cycles(1);
-    stim_tready = 1'b1;  // event cycle 65800 is the first with room
     quiet_cycles(1, 1'b1);
     if (with_room) begin
       expect_record("retire of 65800", `APRON_REC_RETIRE);
@@ -966,11 +1068,16 @@ module tb_trace_path #(
     // Fill the FIFO exactly (the last retire is written one cycle after its event), then stall
     // past DELTA_MAX: the EXTENSION finds no room and is dropped, and no further EXTENSION is
     // made while the drop waits; the marker reports an elapsed count beyond DELTA_MAX.
-    while (ref_fifo.size() < FIFO_DEPTH - 1) retire_cycles(1);
+    while (ref_fifo.size() < Capacity - 1) retire_cycles(1);
     quiet_cycles(2 * int'(DeltaMax) + 1000, 1'b1);
     if (!drops_pending)
       $fatal(1, "cycle %0d: the EXTENSION of a full FIFO was not dropped", ref_cycle - 1);
+    // tready rises with the FIFO full: no room in this cycle (level FIFO_DEPTH + 1 at its
+    // start), the marker in the next.
     stim_tready = 1'b1;
+    quiet_cycles(1, 1'b1);
+    if (fifo_wr_en || drop_event)
+      $fatal(1, "cycle %0d: a write or a drop with the FIFO full", ref_cycle - 1);
     quiet_cycles(1, 1'b1);
     expect_record("marker after a stall beyond DELTA_MAX", `APRON_REC_MARKER);
     if ((fifo_wr_data[63:32] !== 32'd1) || (fifo_wr_data[127:64] <= 64'(DeltaMax)))
@@ -994,7 +1101,7 @@ module tb_trace_path #(
     quiet_cycles(3, 1'b0);
     arm_session(1'b0);
     stim_tready = 1'b0;
-    while (ref_fifo.size() < FIFO_DEPTH - 1) retire_cycles(1);
+    while (ref_fifo.size() < Capacity - 1) retire_cycles(1);
     retire_cycles(1);  // its record finds the FIFO full
     quiet_cycles(1, 1'b1);
     if (!drop_event)
@@ -1008,7 +1115,12 @@ module tb_trace_path #(
           ref_cycle - 1,
           drops_seen - drops_before
       );
+    // tready rises with the FIFO full: no room in this cycle (level FIFO_DEPTH + 1 at its
+    // start), the marker in the next.
     stim_tready = 1'b1;
+    quiet_cycles(1, 1'b1);
+    if (fifo_wr_en || drop_event)
+      $fatal(1, "cycle %0d: a write or a drop with the FIFO full", ref_cycle - 1);
     quiet_cycles(1, 1'b1);
     expect_record("marker after DELTA_MAX with drops waiting", `APRON_REC_MARKER);
     if ((fifo_wr_data[63:32] !== 32'd1) || (fifo_wr_data[127:64] <= 64'(DeltaMax)))
@@ -1029,12 +1141,15 @@ module tb_trace_path #(
     quiet_cycles(2, 1'b0);
     arm_session(1'b0);
     stim_tready = 1'b0;
-    retire_cycles(FIFO_DEPTH + 5);
+    retire_cycles(Capacity + 5);
     end_session(1'b1);
     quiet_cycles(30, 1'b0);
     if (!drops_pending || trace_start_ok)
       $fatal(1, "cycle %0d: drops or END not pending", ref_cycle - 1);
+    // tready rises: the level at the start of this cycle is FIFO_DEPTH + 1, so no room yet.
     stim_tready = 1'b1;
+    quiet_cycles(1, 1'b0);
+    if (fifo_wr_en) $fatal(1, "cycle %0d: a write into a full FIFO being read", ref_cycle - 1);
     quiet_cycles(1, 1'b0);
     expect_record("marker before END", `APRON_REC_MARKER);
     if (fifo_wr_data[63:32] !== 32'd5)
@@ -1044,19 +1159,22 @@ module tb_trace_path #(
     if (fifo_wr_data[7:4] !== `APRON_END_FREEZE)
       $fatal(1, "END reason %0d, expected freeze", fifo_wr_data[7:4]);
     ends_after_marker++;
-    // The FIFO is still full in the cycle after the END (one read, one write); arming waits
-    // for a registered level below FIFO_DEPTH, which the next read gives.
+    // The level is FIFO_DEPTH after the END (one read, one write a cycle), below FIFO_DEPTH + 1:
+    // arming may go ahead at once.
     quiet_cycles(1, 1'b0);
-    if (trace_start_ok)
-      $fatal(1, "cycle %0d: trace_start_ok high with the FIFO full", ref_cycle - 1);
-    quiet_cycles(1, 1'b0);
-    if (!trace_start_ok)
-      $fatal(1, "cycle %0d: trace_start_ok low after the END was written", ref_cycle - 1);
+    if (!trace_start_ok || fifo_level !== 6'(FIFO_DEPTH))
+      $fatal(
+          1,
+          "cycle %0d: trace_start_ok %0b at level %0d after the END was written",
+          ref_cycle - 1,
+          trace_start_ok,
+          fifo_level
+      );
     drain(200);
-    // Exactly full, no drops: the END of a disable waits for room.
+    // Exactly full, no drops: the END of a disable waits for room, and arming waits for it.
     arm_session(1'b0);
     stim_tready = 1'b0;
-    retire_cycles(FIFO_DEPTH);
+    retire_cycles(Capacity);
     end_session(1'b0);
     quiet_cycles(20, 1'b0);
     if (drops_pending || trace_start_ok)
@@ -1117,7 +1235,7 @@ module tb_trace_path #(
     quiet_cycles(2, 1'b0);
     arm_session(1'b0);
     stim_tready = 1'b0;
-    retire_cycles(FIFO_DEPTH + 4);
+    retire_cycles(Capacity + 4);
     do_reset(1);
     resets_in_operation++;
     stim_tready = 1'b0;
@@ -1213,7 +1331,7 @@ module tb_trace_path #(
         end
         SessWait: begin
           // pipe_empty is random; arming needs trace_start_ok as well.
-          if (trace_idle() && (ref_fifo.size() < FIFO_DEPTH) && chance(400)) begin
+          if (trace_idle() && (ref_fifo.size() < Capacity) && chance(400)) begin
             arm_session(chance(300));
             state = SessArmed;
             state_left = 20 + rand32() % 3000;
@@ -1276,8 +1394,9 @@ module tb_trace_path #(
       random_phase(RANDOM_CYCLES, i < 2);
     end
 
-    $display("trace_path XLEN %0d TDATA_WIDTH %0d FIFO_DEPTH %0d EPOCH_W %0d: %0d cycles", XLEN,
-             TDATA_WIDTH, FIFO_DEPTH, EPOCH_W, bench_cycle);
+    $display(
+        "trace_path XLEN %0d TDATA_WIDTH %0d FIFO_DEPTH %0d EPOCH_W %0d EXT_TIMEBASE %0d: %0d cycles",
+        XLEN, TDATA_WIDTH, FIFO_DEPTH, EPOCH_W, EXT_TIMEBASE, bench_cycle);
     $display(
         "  sustained rate: %0d records in %0d cycles with tready high (%0.3f per cycle), no drop",
         measured_rate_beats, measured_rate_cycles,
@@ -1294,8 +1413,9 @@ module tb_trace_path #(
         drops_seen, markers_displacing, markers_plain, marker_count_max, marker_elapsed_max);
     $display("  END waited %0d, EXTENSION dropped %0d, tlast beats %0d, sessions %0d, resets %0d",
              end_waits, extensions_dropped, tlast_beats, sessions, resets_in_operation);
-    $display("  write-through loads %0d, full FIFO write+read %0d, bad inactive events %0d",
-             write_through_loads, full_write_reads, bad_inactive_events);
+    $display(
+        "  write-through loads %0d, write+read at level FIFO_DEPTH %0d, bad inactive events %0d",
+        write_through_loads, full_write_reads, bad_inactive_events);
     for (int rec_type = 1; rec_type <= 7; rec_type++)
     if (count_type[rec_type] == 0) $fatal(1, "coverage: no record of type %0d seen", rec_type);
     if ((markers_displacing == 0) || (markers_plain == 0) || (end_waits == 0) ||

@@ -3,5 +3,5 @@ rtl/apron_sync_fifo.v
 sva/apron_sync_fifo_sva.sv
 tests/unit/sync_fifo/tb_sync_fifo.sv
 --top-module tb_sync_fifo
--GWIDTH=257
--GDEPTH=32
+-GWIDTH=12
+-GDEPTH=2
