@@ -1,0 +1,54 @@
+// apron_funnel definitions: SOURCE record fields, register offsets, fields and reset values.
+// The values are those of doc/funnel.rst; the shared AXI definitions come from apron_defs.vh.
+`ifndef APRON_FUNNEL_DEFS_VH
+`define APRON_FUNNEL_DEFS_VH
+
+`define APRON_FUNNEL_MAX_SOURCES     8
+`define APRON_FUNNEL_TID_W           3
+`define APRON_FUNNEL_COUNT_W         32
+`define APRON_FUNNEL_HOLD_W          16
+
+// Record types as seen on an input (the monitor's record table) and the SOURCE record
+`define APRON_FUNNEL_TYPE_W          4
+`define APRON_FUNNEL_REC_START       4'd1
+`define APRON_FUNNEL_REC_END         4'd7
+`define APRON_FUNNEL_REC_SOURCE      4'd8
+`define APRON_FUNNEL_SRC_INDEX_LSB   4
+`define APRON_FUNNEL_SRC_CLOSE       8
+`define APRON_FUNNEL_SRC_TIME_LSB    64
+
+// Register offsets (byte addresses in the 4 KiB window)
+`define APRON_FUNNEL_REG_ID          12'h000
+`define APRON_FUNNEL_REG_VERSION     12'h004
+`define APRON_FUNNEL_REG_PARAM       12'h008
+`define APRON_FUNNEL_REG_CTRL        12'h010
+`define APRON_FUNNEL_REG_HOLD        12'h014
+`define APRON_FUNNEL_REG_STATUS      12'h018
+`define APRON_FUNNEL_REG_IRQ_ENABLE  12'h020
+`define APRON_FUNNEL_REG_IRQ_STATUS  12'h024
+`define APRON_FUNNEL_REG_ERR_STICKY  12'h028
+`define APRON_FUNNEL_REG_TIME_LO     12'h030
+`define APRON_FUNNEL_REG_TIME_HI     12'h034
+// Per-input block: base + 16 x input, then the four counters
+`define APRON_FUNNEL_REG_INPUT_BASE  12'h100
+`define APRON_FUNNEL_INPUT_STRIDE_LOG2 4
+`define APRON_FUNNEL_INPUT_PASSED    2'd0
+`define APRON_FUNNEL_INPUT_DISCARDED 2'd1
+`define APRON_FUNNEL_INPUT_STALLED   2'd2
+`define APRON_FUNNEL_INPUT_MALFORMED 2'd3
+
+`define APRON_FUNNEL_ID_VALUE        32'h4150464E
+`define APRON_FUNNEL_VERSION_VALUE   32'h00010000
+`define APRON_FUNNEL_HOLD_RESET      16'd16
+
+// Register fields
+`define APRON_FUNNEL_CTRL_CLEAR_COUNTERS 8
+`define APRON_FUNNEL_STATUS_RUN_OPEN     3
+`define APRON_FUNNEL_STATUS_SESSION_LSB  8
+`define APRON_FUNNEL_STATUS_QUEUED_LSB   16
+`define APRON_FUNNEL_STICKY_TYPE_LSB     0
+`define APRON_FUNNEL_STICKY_FIRST_LSB    8
+`define APRON_FUNNEL_STICKY_END_LSB      16
+`define APRON_FUNNEL_IRQ_MALFORMED       0
+
+`endif
