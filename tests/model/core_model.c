@@ -1,6 +1,7 @@
 /* Cycle-level two- and three-stage RV32I/RV64I core after "Pipelined RISC-V Processors"
-   (sections 1.1, 1.2 and 2.1): it runs an ELF program, drives the tap pins every cycle and
-   injects faults on request, keeping their ground truth (class and pin cycle). */
+   (sections 1.1, 1.2 and 2.1): it runs an ELF program (once or several passes), drives the tap
+   pins every cycle and injects faults on request, keeping their ground truth (class, pin cycle
+   and the model's state at the fault). */
 #include "core_model.h"
 #include "core_decode.h"
 
@@ -12,10 +13,11 @@
 #define MEM_LIMIT_BYTES   (64ull * 1024u * 1024u)
 #define ELF_LIMIT_BYTES   (64l * 1024 * 1024)
 #define INFLIGHT_LIMIT    32                     /* SB_SIZE 8 plus headroom for overfill faults */
-#define ARMED_LIMIT       256
-#define RECORD_LIMIT      256
+#define ARMED_LIMIT       256                    /* armed faults not yet fired */
 #define MEM_LAT_LIMIT     64
 #define LATE_FETCH_EXTRA  2                      /* a late target fetch misses the window by two cycles */
+#define BACK_TO_BACK_SPAN 3                      /* cycles past REDIRECT_LAT that make two redirects back to back */
+#define PIN_LOOKBACK      4                      /* a fault's pin cycle is at most REDIRECT_LAT after it fired */
 #define WRONG_TARGET_SKEW 8                      /* a wrong static target, two instructions past the real one */
 #define MISDIRECT_SKEW    4                      /* a misdirected fetch lands one instruction past the target */
 #define SPURIOUS_WB_DATA  0x5a5a5a5au
@@ -43,6 +45,7 @@ typedef struct {
     core_decoded_t dec;
     int            in_load_wait;
     int            wait_left;
+    int            untracked;   /* issued in the untracked mode of the specification's overrun rule */
     outcome_t      out;
 } slot_t;
 
@@ -60,11 +63,13 @@ typedef struct {
     int completed_kind;
     int dup_fired;
     int fault_used;           /* at most one injected fault per cycle keeps the ground truth unambiguous */
+    int redirecting;          /* a right-path completion redirects in this cycle */
 } cycle_info_t;
 
 typedef struct {
     fault_kind_t kind;
     uint64_t     not_before;
+    int          place;
     int          fired;
 } armed_fault_t;
 
@@ -72,6 +77,10 @@ static struct {
     core_config_t  cfg;
     int            loaded;
     uint8_t       *mem;
+    uint8_t       *mem_image;        /* memory as loaded, restored at the start of every pass */
+    uint64_t       entry;
+    int            passes;
+    int            pass;
     uint64_t       mem_base;
     uint64_t       mem_size;
     uint64_t       reg[32];          /* XLEN 32 values are kept sign-extended to 64 bits */
@@ -91,10 +100,16 @@ static struct {
     slot_t         slot[INFLIGHT_LIMIT];
     int            head;
     int            count;
+    int            untracked_mode;   /* the specification's untracked mode on the model's in-flight count */
+    int            untracked_at_start;
+    int            redirects;        /* right-path redirects so far, and the cycles of the last two */
+    uint64_t       last_redirect;
+    uint64_t       prev_redirect;
     armed_fault_t  armed[ARMED_LIMIT];
     int            armed_count;
-    fault_record_t record[RECORD_LIMIT];
+    fault_record_t *record;
     int            record_count;
+    int            record_room;
     char           error[200];
 } core;
 
@@ -424,40 +439,110 @@ static int class_of(fault_kind_t kind)
     case FAULT_MISDIRECTED_WB:    return CLASS_ORPHAN;
     case FAULT_SB_OVERFILL:       return CLASS_OVERRUN;
     case FAULT_DUP_RETIRE:        return CLASS_OVERRUN;
+    case FAULT_LOST_WB:           return CLASS_LOST_WB;
+    case FAULT_LATE_FETCH_BY_ONE: return CLASS_REDIRECT;
     default:                      return -1;
     }
+}
+
+/* Fetch faults act at the redirect; their pins are those of the window's last cycle. */
+static uint64_t pin_cycle_of(fault_kind_t kind)
+{
+    int fetch = kind == FAULT_LATE_TARGET_FETCH || kind == FAULT_MISDIRECTED_FETCH || kind == FAULT_LATE_FETCH_BY_ONE;
+    return core.cycle + (fetch ? (uint64_t)core.cfg.redirect_lat : 0);
+}
+
+/* Classes of the faults recorded so far with this pin cycle. */
+static unsigned classes_at_pin(uint64_t pin_cycle)
+{
+    unsigned classes = 0;
+    for (int i = core.record_count - 1; i >= 0 && core.record[i].fire_cycle + PIN_LOOKBACK >= core.cycle; i--)
+        if (core.record[i].pin_cycle == pin_cycle)
+            classes |= 1u << core.record[i].class_bit;
+    return classes;
+}
+
+/* This cycle is within the span of a right-path redirect that itself followed another one
+   within the span (or that redirects now, right behind the last one). */
+static int back_to_back(const cycle_info_t *info)
+{
+    uint64_t span = (uint64_t)core.cfg.redirect_lat + BACK_TO_BACK_SPAN;
+    if (core.redirects == 0 || core.cycle - core.last_redirect > span)
+        return 0;
+    if (info->redirecting)
+        return 1;
+    return core.redirects >= 2 && core.last_redirect - core.prev_redirect <= span;
 }
 
 /* Index of an armed, unfired fault of this kind that may fire in this cycle, or -1. */
 static int fault_ready(fault_kind_t kind, const cycle_info_t *info)
 {
-    if (info->fault_used)
-        return -1;
-    for (int i = 0; i < core.armed_count; i++)
-        if (!core.armed[i].fired && core.armed[i].kind == kind && core.armed[i].not_before <= core.cycle)
-            return i;
+    for (int i = 0; i < core.armed_count; i++) {
+        const armed_fault_t *armed = &core.armed[i];
+        if (armed->fired || armed->kind != kind || armed->not_before > core.cycle)
+            continue;
+        if (armed->place == FAULT_PLACE_WITH_OTHER) {
+            unsigned others = classes_at_pin(pin_cycle_of(kind));
+            if (others == 0 || (others & (1u << class_of(kind))) != 0)
+                continue;
+        } else if (info->fault_used || (armed->place == FAULT_PLACE_BACK_TO_BACK && !back_to_back(info))) {
+            continue;
+        }
+        return i;
+    }
     return -1;
 }
 
-static void fault_fire(int index, cycle_info_t *info, uint64_t pin_cycle)
+/* Records the ground truth with the model's state at the fault; 'pc' and 'instr' name the
+   instruction it acts on, 'untracked' whether that one is untracked. */
+static void fault_fire(int index, cycle_info_t *info, uint64_t pin_cycle, uint64_t pc, uint32_t instr,
+                       int untracked)
 {
+    fault_record_t *rec;
     core.armed[index].fired = 1;
     info->fault_used = 1;
-    if (core.record_count < RECORD_LIMIT) {
-        fault_record_t *rec = &core.record[core.record_count++];
-        rec->kind = core.armed[index].kind;
-        rec->class_bit = class_of(rec->kind);
-        rec->pin_cycle = pin_cycle;
+    if (core.record_count == core.record_room) {
+        int room = core.record_room == 0 ? 256 : 2 * core.record_room;
+        fault_record_t *grown = realloc(core.record, sizeof *grown * (size_t)room);
+        if (grown == NULL) {
+            set_error("out of memory for the fault records", pc);
+            core.halted = 1;
+            return;
+        }
+        core.record = grown;
+        core.record_room = room;
     }
+    rec = &core.record[core.record_count];
+    memset(rec, 0, sizeof *rec);
+    rec->kind = core.armed[index].kind;
+    rec->class_bit = class_of(rec->kind);
+    rec->pin_cycle = pin_cycle;
+    rec->fire_cycle = core.cycle;
+    rec->pc = pc;
+    rec->instr = instr;
+    if (core.untracked_at_start)
+        rec->situation |= FAULT_AT_UNTRACKED_MODE;
+    if (untracked)
+        rec->situation |= FAULT_AT_UNTRACKED_INSTR;
+    if (back_to_back(info))
+        rec->situation |= FAULT_AT_BACK_TO_BACK;
+    if (core.pass == 0)
+        rec->situation |= FAULT_AT_FIRST_PASS;
+    for (int i = core.record_count - 1; i >= 0 && core.record[i].fire_cycle + PIN_LOOKBACK >= core.cycle; i--)
+        if (core.record[i].pin_cycle == pin_cycle) {
+            core.record[i].situation |= FAULT_AT_WITH_OTHER;
+            rec->situation |= FAULT_AT_WITH_OTHER;
+        }
+    core.record_count++;
 }
 
-/* A duplicated retire needs a cycle with nothing in flight, so once it is due decode holds
-   (a legal stall) until the pipe has drained. */
+/* A duplicated retire needs a cycle with nothing in flight, so once one placed anywhere is
+   due, decode holds (a legal stall) until the pipe has drained. */
 static int dup_retire_due(void)
 {
     for (int i = 0; i < core.armed_count; i++)
         if (!core.armed[i].fired && core.armed[i].kind == FAULT_DUP_RETIRE &&
-            core.armed[i].not_before <= core.cycle)
+            core.armed[i].place == FAULT_PLACE_ANY && core.armed[i].not_before <= core.cycle)
             return 1;
     return 0;
 }
@@ -492,29 +577,37 @@ static void note_completion(const slot_t *slot, cycle_info_t *info, tap_pins_t *
     pins->exec_fire = 1;
 }
 
-static void start_redirect(uint64_t target, cycle_info_t *info)
+static void start_redirect(const slot_t *slot, uint64_t target, cycle_info_t *info)
 {
     int late, misdirected;
+    uint64_t window_end = core.cycle + (uint64_t)core.cfg.redirect_lat;
     core.exec_epoch = (core.exec_epoch + 1) & core.epoch_mask;
     core.pending = 1;
     core.redirect_target = target;
-    core.target_fetch_cycle = core.cycle + (uint64_t)core.cfg.redirect_lat;
+    core.target_fetch_cycle = window_end;
     core.misdirect = 0;
-    /* Late fetch: the sequential wrong-path fetches run two cycles longer; the program is
-       unaffected because everything fetched before the target is killed by its old epoch. */
+    /* Late fetch: the sequential wrong-path fetches run two cycles longer (or exactly one);
+       the program is unaffected because everything fetched before the target is killed by
+       its old epoch. */
     late = fault_ready(FAULT_LATE_TARGET_FETCH, info);
     if (late >= 0) {
         core.target_fetch_cycle += LATE_FETCH_EXTRA;
-        fault_fire(late, info, core.cycle + (uint64_t)core.cfg.redirect_lat);
-        return;
+        fault_fire(late, info, window_end, slot->pc, slot->instr, slot->untracked);
+    } else if ((late = fault_ready(FAULT_LATE_FETCH_BY_ONE, info)) >= 0) {
+        core.target_fetch_cycle += 1;
+        fault_fire(late, info, window_end, slot->pc, slot->instr, slot->untracked);
+    } else {
+        /* Misdirected fetch: the first new-epoch fetch goes elsewhere and fetch itself drops
+           it; the target follows in the next cycle, so the program stays on its path. */
+        misdirected = fault_ready(FAULT_MISDIRECTED_FETCH, info);
+        if (misdirected >= 0) {
+            core.misdirect = 1;
+            fault_fire(misdirected, info, window_end, slot->pc, slot->instr, slot->untracked);
+        }
     }
-    /* Misdirected fetch: the first new-epoch fetch goes elsewhere and fetch itself drops it;
-       the target follows in the next cycle, so the program stays on its path. */
-    misdirected = fault_ready(FAULT_MISDIRECTED_FETCH, info);
-    if (misdirected >= 0) {
-        core.misdirect = 1;
-        fault_fire(misdirected, info, core.cycle + (uint64_t)core.cfg.redirect_lat);
-    }
+    core.prev_redirect = core.last_redirect;
+    core.last_redirect = core.cycle;
+    core.redirects++;
 }
 
 /* A wrong-path instruction reaches execute: it is killed (no writeback, no memory request). */
@@ -531,7 +624,7 @@ static void complete_wrong_path(slot_t *slot, tap_pins_t *pins, cycle_info_t *in
         pins->wb_en = 1;
         pins->wb_rd = (uint8_t)slot->dec.rd;
         pins->wb_data = to_xlen(out.value);
-        fault_fire(fault, info, core.cycle);
+        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot->untracked);
         return;
     }
     /* Stale memory write: the store is not killed and requests a write on the pins only. */
@@ -539,7 +632,7 @@ static void complete_wrong_path(slot_t *slot, tap_pins_t *pins, cycle_info_t *in
     if (fault >= 0 && slot->dec.kind == CORE_KIND_STORE) {
         pins->dmem_valid = 1;
         pins->dmem_write = 1;
-        fault_fire(fault, info, core.cycle);
+        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot->untracked);
         return;
     }
     pins->exec_kill = 1;
@@ -549,14 +642,23 @@ static void complete_wrong_path(slot_t *slot, tap_pins_t *pins, cycle_info_t *in
 static void complete_right_path(slot_t *slot, tap_pins_t *pins, cycle_info_t *info)
 {
     const outcome_t *out = &slot->out;
-    int redirect = out->next_pc != to_xlen(slot->pc + 4);
+    /* an ECALL before the last pass traps back to the entry point: a redirect */
+    int restart = out->ecall && core.pass + 1 < core.passes;
+    uint64_t target = restart ? core.entry : out->next_pc;
+    int redirect = target != to_xlen(slot->pc + 4);
     int fault;
 
     note_completion(slot, info, pins);
     commit(slot, out);
     core.retired++;
-    if (out->ecall)
+    if (restart) {
+        memcpy(core.mem, core.mem_image, (size_t)core.mem_size);
+        memset(core.reg, 0, sizeof core.reg);
+        core.pass++;
+    } else if (out->ecall) {
         core.halted = 1;
+    }
+    info->redirecting = redirect;
     if (out->writes) {
         pins->wb_en = 1;
         pins->wb_rd = (uint8_t)slot->dec.rd;
@@ -568,7 +670,7 @@ static void complete_right_path(slot_t *slot, tap_pins_t *pins, cycle_info_t *in
     }
     if (redirect) {
         pins->exec_redirect = 1;
-        pins->exec_target = out->next_pc;
+        pins->exec_target = target;
     }
 
     /* Skipped retire: kill on the pins only; the instruction has committed, so the program
@@ -581,24 +683,33 @@ static void complete_right_path(slot_t *slot, tap_pins_t *pins, cycle_info_t *in
         pins->wb_data = 0;
         pins->dmem_valid = 0;
         pins->dmem_write = 0;
-        fault_fire(fault, info, core.cycle);
+        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot->untracked);
+    }
+    /* Lost writeback: the register is written, but the tap shows no write in the completion
+       cycle, so the program runs on unchanged. */
+    fault = fault_ready(FAULT_LOST_WB, info);
+    if (fault >= 0 && pins->wb_en) {
+        pins->wb_en = 0;
+        pins->wb_rd = 0;
+        pins->wb_data = 0;
+        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot->untracked);
     }
     /* Misdirected writeback: the pins name another register; the right one is written. */
     fault = fault_ready(FAULT_MISDIRECTED_WB, info);
     if (fault >= 0 && pins->wb_en) {
         pins->wb_rd = (uint8_t)(slot->dec.rd == 1 ? 2 : (slot->dec.rd ^ 1));
-        fault_fire(fault, info, core.cycle);
+        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot->untracked);
     }
     /* Wrong target: the pins show a target other than the static one while fetch follows the
        real target, so the program stays right (the monitor then also sees the fetch miss the
        shown target). */
     fault = fault_ready(FAULT_WRONG_TARGET, info);
     if (fault >= 0 && redirect && (slot->dec.kind == CORE_KIND_BRANCH || slot->dec.kind == CORE_KIND_JAL)) {
-        pins->exec_target = to_xlen(out->next_pc + WRONG_TARGET_SKEW);
-        fault_fire(fault, info, core.cycle);
+        pins->exec_target = to_xlen(target + WRONG_TARGET_SKEW);
+        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot->untracked);
     }
     if (redirect)
-        start_redirect(out->next_pc, info);
+        start_redirect(slot, target, info);
 }
 
 /* Execute on the oldest in-flight instruction: a kill, the start of a load wait, a completion. */
@@ -641,6 +752,11 @@ static void issue(const core_decoded_t *dec, tap_pins_t *pins)
     slot->instr = core.fetched.instr;
     slot->epoch = core.fetched.epoch;
     slot->dec = *dec;
+    /* the overrun rule: an issue that would leave more than SB_SIZE in flight (counted after
+       this cycle's completion, which ran first) starts the untracked mode */
+    if (core.count + 1 > core.cfg.sb_size)
+        core.untracked_mode = 1;
+    slot->untracked = core.untracked_mode;
     core.count++;
     core.fetched.valid = 0;
     pins->decode_fire = 1;
@@ -649,16 +765,16 @@ static void issue(const core_decoded_t *dec, tap_pins_t *pins)
     pins->decode_epoch = (uint8_t)slot->epoch;
 }
 
-static void fire_duplicate_retire(tap_pins_t *pins, cycle_info_t *info)
+/* With nothing in flight: an execute fire that completes nothing. Returns 1 if it fired. */
+static int fire_duplicate_retire(tap_pins_t *pins, cycle_info_t *info)
 {
-    for (int i = 0; i < core.armed_count; i++)
-        if (!core.armed[i].fired && core.armed[i].kind == FAULT_DUP_RETIRE &&
-            core.armed[i].not_before <= core.cycle) {
-            pins->exec_fire = 1;
-            info->dup_fired = 1;
-            fault_fire(i, info, core.cycle);
-            return;
-        }
+    int fault = fault_ready(FAULT_DUP_RETIRE, info);
+    if (fault < 0)
+        return 0;
+    pins->exec_fire = 1;
+    info->dup_fired = 1;
+    fault_fire(fault, info, core.cycle, 0, 0, 0);
+    return 1;
 }
 
 /* Two stages: E decodes, issues and executes; a load holds E through its load wait. */
@@ -669,10 +785,8 @@ static void stage_execute_two(tap_pins_t *pins, cycle_info_t *info)
         execute_oldest(pins, info);
         return;
     }
-    if (dup_retire_due()) {
-        fire_duplicate_retire(pins, info);
+    if (fire_duplicate_retire(pins, info))
         return;
-    }
     if (core.halted || !core.fetched.valid)
         return;
     core_decode(core.fetched.instr, core.cfg.xlen, &dec);
@@ -684,7 +798,7 @@ static void stage_execute_three(tap_pins_t *pins, cycle_info_t *info)
 {
     if (core.count > 0)
         execute_oldest(pins, info);
-    else if (dup_retire_due())
+    else
         fire_duplicate_retire(pins, info);
 }
 
@@ -731,13 +845,13 @@ static void stage_decode_three(tap_pins_t *pins, cycle_info_t *info)
     fault = fault_ready(FAULT_SKIP_RAW_STALL, info);
     if (fault >= 0 && hazard && room) {
         hazard = 0;
-        fault_fire(fault, info, core.cycle);
+        fault_fire(fault, info, core.cycle, core.fetched.pc, core.fetched.instr, core.untracked_mode);
     }
     /* Overfilled scoreboard: the queue has headroom, so one issue too many is harmless here. */
     fault = fault_ready(FAULT_SB_OVERFILL, info);
     if (fault >= 0 && !room && !hazard && core.count < INFLIGHT_LIMIT - 1) {
         room = 1;
-        fault_fire(fault, info, core.cycle);
+        fault_fire(fault, info, core.cycle, core.fetched.pc, core.fetched.instr, core.untracked_mode);
     }
     if (hazard || !room)
         return;
@@ -778,6 +892,16 @@ static void stage_fetch(tap_pins_t *pins)
     core.fetch_pc = to_xlen(core.fetch_pc + 4);
 }
 
+/* Drops the fired entries, keeping the armed order (the first armed of a kind fires first). */
+static void compact_armed(void)
+{
+    int kept = 0;
+    for (int i = 0; i < core.armed_count; i++)
+        if (!core.armed[i].fired)
+            core.armed[kept++] = core.armed[i];
+    core.armed_count = kept;
+}
+
 void core_step(tap_pins_t *pins)
 {
     cycle_info_t info;
@@ -789,6 +913,8 @@ void core_step(tap_pins_t *pins)
         core.cycle++;
         return;
     }
+    compact_armed();
+    core.untracked_at_start = core.untracked_mode;
     pins->pipe_empty = core.count == 0 && !core.pending;
     if (core.cfg.stages == 2) {
         stage_execute_two(pins, &info);
@@ -803,8 +929,11 @@ void core_step(tap_pins_t *pins)
         pins->wb_en = 1;
         pins->wb_rd = (uint8_t)(1 + core.cycle % 15);
         pins->wb_data = to_xlen(SPURIOUS_WB_DATA);
-        fault_fire(fault, &info, core.cycle);
+        fault_fire(fault, &info, core.cycle, 0, 0, 0);
     }
+    /* the untracked mode ends when the in-flight count returns to zero at the end of a cycle */
+    if (core.count == 0)
+        core.untracked_mode = 0;
     core.cycle++;
 }
 
@@ -934,7 +1063,14 @@ static int load_elf(const char *path)
         }
     }
     free(image);
-    core.fetch_pc = to_xlen(entry);
+    core.mem_image = malloc((size_t)core.mem_size);
+    if (core.mem_image == NULL) {
+        set_error("out of memory", 0);
+        return -1;
+    }
+    memcpy(core.mem_image, core.mem, (size_t)core.mem_size);
+    core.entry = to_xlen(entry);
+    core.fetch_pc = core.entry;
     return 0;
 }
 
@@ -943,8 +1079,11 @@ static int load_elf(const char *path)
 int core_init(const core_config_t *cfg, const char *elf_path)
 {
     free(core.mem);
+    free(core.mem_image);
+    free(core.record);
     memset(&core, 0, sizeof core);
     core.cfg = *cfg;
+    core.passes = 1;
     if ((cfg->xlen != 32 && cfg->xlen != 64) || (cfg->stages != 2 && cfg->stages != 3) ||
         cfg->bypass < 0 || cfg->bypass > 2 || cfg->redirect_lat < 1 || cfg->redirect_lat > 3 ||
         (cfg->stages == 3 && (cfg->sb_size < 1 || cfg->sb_size > 8)) || cfg->epoch_w < 1 || cfg->epoch_w > 4 ||
@@ -956,7 +1095,9 @@ int core_init(const core_config_t *cfg, const char *elf_path)
     core.rng = cfg->seed != 0 ? cfg->seed : 0x9e3779b9u;
     if (load_elf(elf_path) != 0) {
         free(core.mem);
+        free(core.mem_image);
         core.mem = NULL;
+        core.mem_image = NULL;
         return -1;
     }
     core.loaded = 1;
@@ -980,15 +1121,34 @@ uint64_t core_reg(int index)
     return to_xlen(core.reg[index]);
 }
 
-void core_arm_fault(fault_kind_t kind, uint64_t not_before)
+void core_arm_fault_at(fault_kind_t kind, uint64_t not_before, int place)
 {
+    compact_armed();
     if (kind <= FAULT_NONE || kind >= FAULT_KIND_COUNT || core.armed_count >= ARMED_LIMIT)
         return;
     core.armed[core.armed_count].kind = kind;
     core.armed[core.armed_count].not_before = not_before;
+    core.armed[core.armed_count].place = place;
     core.armed[core.armed_count].fired = 0;
     core.armed_count++;
 }
+
+void core_arm_fault(fault_kind_t kind, uint64_t not_before)
+{
+    core_arm_fault_at(kind, not_before, FAULT_PLACE_ANY);
+}
+
+int core_armed_count(int place)
+{
+    int count = 0;
+    for (int i = 0; i < core.armed_count; i++)
+        count += !core.armed[i].fired && (place < 0 || core.armed[i].place == place);
+    return count;
+}
+
+void core_set_passes(int passes) { core.passes = passes < 1 ? 1 : passes; }
+int  core_pass(void)             { return core.pass; }
+int  core_untracked(void)        { return core.untracked_mode; }
 
 const fault_record_t *core_fault(int index)
 {

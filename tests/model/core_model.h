@@ -28,13 +28,37 @@ typedef enum {
     FAULT_MISDIRECTED_WB,     /* ORPHAN: a completion writes another rd than its own */
     FAULT_SB_OVERFILL,        /* OVERRUN: an issue into a full scoreboard */
     FAULT_DUP_RETIRE,         /* OVERRUN (underrun sub-code): an extra execute fire with nothing in flight */
+    FAULT_LOST_WB,            /* LOST_WB: a right-path completion with a destination shows no register write */
+    FAULT_LATE_FETCH_BY_ONE,  /* REDIRECT: the target fetch comes REDIRECT_LAT+1 cycles after the redirect */
     FAULT_KIND_COUNT
 } fault_kind_t;
+
+/* Where an armed fault may fire (core_arm_fault_at). */
+enum {
+    FAULT_PLACE_ANY          = 0,
+    FAULT_PLACE_BACK_TO_BACK = 1,  /* within REDIRECT_LAT + 3 cycles of two right-path redirects in a row */
+    FAULT_PLACE_WITH_OTHER   = 2   /* in the pin cycle of another fault of another class */
+};
+
+/* The model's state at a fault (fault_record_t.situation), for the reason of a miss. The
+   untracked bits follow the specification's overrun rule on the model's own in-flight count,
+   taking the monitor as armed from the model's first cycle with SB_SIZE = the config's sb_size. */
+enum {
+    FAULT_AT_UNTRACKED_MODE  = 1,  /* the untracked mode was on at the start of the cycle */
+    FAULT_AT_UNTRACKED_INSTR = 2,  /* the instruction the fault acts on is untracked */
+    FAULT_AT_WITH_OTHER      = 4,  /* another fault has the same pin cycle */
+    FAULT_AT_BACK_TO_BACK    = 8,  /* two right-path redirects within REDIRECT_LAT + 3 cycles */
+    FAULT_AT_FIRST_PASS      = 16  /* in the program's first pass (cycle 0 is the monitor's arming cycle) */
+};
 
 typedef struct {
     fault_kind_t kind;
     int          class_bit;   /* expected class (tap.h CLASS_*) */
     uint64_t     pin_cycle;   /* core cycle in which the offending pins were driven */
+    uint64_t     fire_cycle;  /* core cycle in which the model applied it (earlier for fetch faults) */
+    unsigned     situation;   /* FAULT_AT_* bits */
+    uint64_t     pc;          /* the instruction the fault acts on (0 and instr 0 when none) */
+    uint32_t     instr;
 } fault_record_t;
 
 int      core_init(const core_config_t *cfg, const char *elf_path);  /* 0 on success */
@@ -45,8 +69,11 @@ uint64_t core_retired(void);               /* right-path instructions retired */
 uint64_t core_reg(int index);              /* architectural register value */
 
 /* Injection: arm one fault of a kind; it fires at the first cycle at or after 'not_before'
-   where it can apply. Each fired fault is appended to the ground-truth list. */
+   where it can apply. Each fired fault is appended to the ground-truth list. At most one
+   fault fires in a cycle, except one placed FAULT_PLACE_WITH_OTHER. */
 void     core_arm_fault(fault_kind_t kind, uint64_t not_before);
+void     core_arm_fault_at(fault_kind_t kind, uint64_t not_before, int place);
+int      core_armed_count(int place);      /* armed faults of a place (-1: any) not yet fired */
 int      core_fault_count(void);
 const fault_record_t *core_fault(int index);
 
@@ -54,5 +81,10 @@ const fault_record_t *core_fault(int index);
 const char *core_error(void);              /* why the model stopped early (bad ELF, unsupported
                                               right-path instruction, access outside memory), or NULL */
 int      core_elf_xlen(const char *elf_path); /* 32 or 64 from the ELF class, 0 if not a RISC-V ELF */
+/* Runs the program 'passes' times (1 by default): each ECALL but the last redirects to the
+   entry point and restores the registers and memory of the loaded image. */
+void     core_set_passes(int passes);
+int      core_pass(void);                  /* the pass now running, from 0 */
+int      core_untracked(void);             /* the untracked mode as the model follows it */
 
 #endif

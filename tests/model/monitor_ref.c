@@ -12,8 +12,10 @@ enum { END_DISABLE = 1, END_FREEZE = 2 };
 
 #define DELTA_MAX      65535u
 #define INFLIGHT_MAX   255
-#define MODE_RESET     0x0000027Fu
-#define MODE_MASK      0xFFFFF77Fu      /* bits 7 and 11 are not fields */
+#define MODE_RESET     0x000002FFu
+#define MODE_MASK      0xFFFFFFFFu      /* every bit is a field */
+#define NCLASSES       8
+#define FIFO_SLOTS_MAX 33               /* FIFO_DEPTH + 1 storage entries */
 #define RESP_OKAY      0
 #define RESP_SLVERR    2
 
@@ -78,7 +80,7 @@ static struct {
     uint32_t wr_mode_value;
     int      wr_irq_enable;
     unsigned wr_irq_enable_value;
-    int      st_clear_capture, st_clear_counters;
+    int      st_clear_capture, st_clear_counters, st_clear_ts_step;
     unsigned st_sticky_clear, st_sticky_underrun_clear, st_irq_clear;
 
     /* arming */
@@ -117,12 +119,16 @@ static struct {
     int      cap_underrun;
     unsigned sticky;
     int      sticky_underrun;
-    uint32_t counts[7];
+    uint32_t counts[NCLASSES];
     unsigned irq_status;
 
-    /* timebase */
+    /* timebase: own cycles; with EXT_TIMEBASE the capture-stage ts_value and its step check */
     uint64_t cycle;
     uint64_t elapsed;
+    uint64_t cap_ts;
+    uint64_t ts_prev;
+    int      ts_prev_valid;
+    int      ts_step_err;
 
     /* packer */
     packer_stage_t pk;
@@ -133,7 +139,7 @@ static struct {
     uint32_t rec_number;
 
     /* FIFO and the output register */
-    record_t fifo[32];
+    record_t fifo[FIFO_SLOTS_MAX];
     int      head;
     int      level;
     int      tvalid;
@@ -170,12 +176,16 @@ static uint32_t sat_add32(uint32_t a, uint32_t b)
     return s > 0xffffffffull ? 0xffffffffu : (uint32_t)s;
 }
 
-static unsigned mode_class_en(void)     { return m.mode & 0x7f; }
+static unsigned mode_class_en(void)     { return m.mode & 0xff; }
 static int      mode_trace_killed(void) { return (m.mode >> 8) & 1; }
 static int      mode_viol_records(void) { return (m.mode >> 9) & 1; }
 static int      mode_freeze_en(void)    { return (m.mode >> 10) & 1; }
 static unsigned mode_packet_log2(void)  { return (m.mode >> 12) & 0xf; }
 static uint32_t mode_post_count(void)   { return (m.mode >> 16) & 0xffff; }
+static int      mode_trig_in_en(void)   { return (m.mode >> 11) & 1; }
+
+/* The timebase's cycle_count: own cycles, or the capture-stage ts_value (shared axis). */
+static uint64_t cycle_count(void)       { return m.p.ext_timebase ? m.cap_ts : m.cycle; }
 
 /* ---- decode (the specification's decode table) -------------------------------------------- */
 
@@ -280,7 +290,7 @@ void monref_reset(void)
     uint64_t xmask = m.xmask;
     unsigned emask = m.emask;
     uint32_t param_word = m.param_word;
-    record_t fifo[32], out = m.out;
+    record_t fifo[FIFO_SLOTS_MAX], out = m.out;
 
     /* FIFO storage and the output payload are not reset; everything else is. */
     memcpy(fifo, m.fifo, sizeof fifo);
@@ -303,7 +313,8 @@ int monref_init(const monref_params_t *params)
         p->sb_size < 1 || p->sb_size > 8 || p->epoch_w < 1 || p->epoch_w > 4 ||
         p->bypass < 0 || p->bypass > 2 || p->redirect_lat < 1 || p->redirect_lat > 3 ||
         (p->tdata_width != 128 && p->tdata_width != 256) ||
-        (p->xlen == 64 && p->tdata_width != 256) || p->fifo_depth < 4 || p->fifo_depth > 32)
+        (p->xlen == 64 && p->tdata_width != 256) || p->fifo_depth < 4 || p->fifo_depth > 32 ||
+        (p->ext_timebase != 0 && p->ext_timebase != 1))
         return -1;
     memset(&m, 0, sizeof m);
     m.p = *p;
@@ -312,12 +323,15 @@ int monref_init(const monref_params_t *params)
     m.param_word = (uint32_t)(p->xlen == 64) | (uint32_t)(p->nregs == 16) << 1 |
                    (uint32_t)p->sb_size << 2 | (uint32_t)p->epoch_w << 6 |
                    (uint32_t)p->bypass << 9 | (uint32_t)p->redirect_lat << 11 |
-                   (uint32_t)(p->tdata_width == 256) << 13 | (uint32_t)p->fifo_depth << 14;
+                   (uint32_t)(p->tdata_width == 256) << 13 | (uint32_t)p->fifo_depth << 14 |
+                   (uint32_t)p->ext_timebase << 20;
     monref_reset();
     return 0;
 }
 
 uint32_t monref_param_word(void) { return m.param_word; }
+
+void monref_capture(const tap_pins_t *cap) { m.cap_ts = cap->ts_value; }
 
 void monref_outputs(monref_out_t *o)
 {
@@ -341,14 +355,15 @@ static uint32_t status_word(void)
 {
     return (uint32_t)m.state | (uint32_t)m.untracked << 2 | (uint32_t)((m.sticky >> 6) & 1) << 3 |
            (uint32_t)m.drops_waiting << 4 | (uint32_t)m.cap_valid << 5 |
-           (uint32_t)(m.level & 0x3f) << 8 | (uint32_t)(m.inflight & 0xff) << 16;
+           (uint32_t)m.ts_step_err << 6 | (uint32_t)(m.level & 0x3f) << 8 |
+           (uint32_t)(m.inflight & 0xff) << 16;
 }
 
 int monref_read(uint32_t addr, uint32_t *data)
 {
     uint32_t a = addr & 0xffc;
     uint32_t v = 0;
-    if (a >= 0x060 && a <= 0x078) {
+    if (a >= 0x060 && a <= 0x07c) {
         *data = m.counts[(a - 0x060) / 4];
         return RESP_OKAY;
     }
@@ -371,7 +386,7 @@ int monref_read(uint32_t addr, uint32_t *data)
     case 0x040: v = m.cap_instr; break;
     case 0x044: v = m.cap_class | (uint32_t)m.cap_underrun << 8; break;
     case 0x050: v = m.sticky | (uint32_t)m.sticky_underrun << 8; break;
-    case 0x080: v = (uint32_t)m.cycle; m.snap_cycle = (uint32_t)(m.cycle >> 32); break;
+    case 0x080: v = (uint32_t)cycle_count(); m.snap_cycle = (uint32_t)(cycle_count() >> 32); break;
     case 0x084: v = m.snap_cycle; break;
     case 0x088: v = (uint32_t)m.retired; m.snap_retired = (uint32_t)(m.retired >> 32); break;
     case 0x08c: v = m.snap_retired; break;
@@ -408,6 +423,7 @@ int monref_write(uint32_t addr, uint32_t data, uint32_t strb)
             m.wr_ctrl_enable = (int)(d & 1);
             m.st_clear_capture = (int)((d >> 1) & 1);
             m.st_clear_counters = (int)((d >> 2) & 1);
+            m.st_clear_ts_step = (int)((d >> 3) & 1);
         }
         return RESP_OKAY;
     case 0x014:
@@ -418,13 +434,13 @@ int monref_write(uint32_t addr, uint32_t data, uint32_t strb)
         return RESP_OKAY;
     case 0x020:
         m.wr_irq_enable = 1;
-        m.wr_irq_enable_value = ((m.irq_enable & ~bytes) | d) & 7;
+        m.wr_irq_enable_value = ((m.irq_enable & ~bytes) | d) & 0xf;
         return RESP_OKAY;
     case 0x024:
-        m.st_irq_clear = d & 7;
+        m.st_irq_clear = d & 0xf;
         return RESP_OKAY;
     case 0x050:
-        m.st_sticky_clear = d & 0x7f;
+        m.st_sticky_clear = d & 0xff;
         m.st_sticky_underrun_clear = (d >> 8) & 1;
         return RESP_OKAY;
     default:
@@ -447,7 +463,7 @@ static void fifo_cycle(int wr_en, const record_t *wr, int tready)
             m.out = *wr;
         } else {
             m.out = m.fifo[m.head];
-            m.head = (m.head + 1) % m.p.fifo_depth;
+            m.head = (m.head + 1) % (m.p.fifo_depth + 1);
             m.level--;
         }
         m.tvalid = 1;
@@ -455,7 +471,7 @@ static void fifo_cycle(int wr_en, const record_t *wr, int tready)
         m.tvalid = 0;
     }
     if (wr_en && !through) {
-        m.fifo[(m.head + m.level) % m.p.fifo_depth] = *wr;
+        m.fifo[(m.head + m.level) % (m.p.fifo_depth + 1)] = *wr;
         m.level++;
     }
 }
@@ -468,18 +484,18 @@ static void make_event_record(record_t *r, int type, const packer_stage_t *pk, u
     rec_set(r, 0, 4, (uint64_t)type);
     rec_set(r, 16, 16, delta);
     if (type == REC_RETIRE || type == REC_KILLED) {
-        rec_set(r, 4, 7, pk->cls);
-        rec_set(r, 11, 1, (uint64_t)pk->underrun);
-        rec_set(r, 12, 1, (uint64_t)pk->ev_wb);
-        rec_set(r, 13, 1, (uint64_t)pk->ev_redirect);
-        rec_set(r, 14, 1, (uint64_t)pk->ev_untracked);
+        rec_set(r, 4, 8, pk->cls);
+        rec_set(r, 12, 1, (uint64_t)pk->underrun);
+        rec_set(r, 13, 1, (uint64_t)pk->ev_wb);
+        rec_set(r, 14, 1, (uint64_t)pk->ev_redirect);
+        rec_set(r, 15, 1, (uint64_t)pk->ev_untracked);
         rec_set(r, 32, 32, pk->ev_instr);
         rec_set(r, 64, m.p.xlen, pk->ev_pc & m.xmask);
         if (pk->ev_wb)
             rec_set(r, 64 + m.p.xlen, m.p.xlen, pk->ev_wb_data & m.xmask);
     } else if (type == REC_VIOLATION) {
-        rec_set(r, 4, 7, pk->cls);
-        rec_set(r, 11, 1, (uint64_t)pk->underrun);
+        rec_set(r, 4, 8, pk->cls);
+        rec_set(r, 12, 1, (uint64_t)pk->underrun);
         rec_set(r, 32, 32, pk->cinstr);
         rec_set(r, 64, m.p.xlen, pk->cpc & m.xmask);
     }
@@ -502,9 +518,9 @@ void monref_step(const tap_pins_t *cap_in, int tready)
 {
     tap_pins_t c = *cap_in;
     monref_info_t *info = &m.info;
-    const int depth = m.p.fifo_depth;
-    int rd_ready = !m.tvalid || tready;
-    int room = m.level < depth || rd_ready;
+    /* FIFO_DEPTH + 1 storage entries; room comes from the registered level alone */
+    const int slots = m.p.fifo_depth + 1;
+    int room = m.level < slots;
     int wr_en = 0, wr_type = 0, pack_write = 0, start_write = 0, drop_event = 0;
     int trace_start_ok = 0;
     /* arm_ctrl's registered outputs of this cycle, before the state update below */
@@ -517,6 +533,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
     memset(info, 0, sizeof *info);
     memset(&wr, 0, sizeof wr);
     info->cycle = m.cycle;
+    const uint64_t info_cycle_count = m.p.ext_timebase ? c.ts_value : m.cycle;
     c.fetch_pc &= m.xmask;
     c.fetch_epoch &= (uint8_t)m.emask;
     c.decode_pc &= m.xmask;
@@ -524,6 +541,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
     c.exec_target &= m.xmask;
     c.wb_rd &= 31;
     c.wb_data &= m.xmask;
+    m.cap_ts = c.ts_value;
 
     /* ---- packer stage: the event cycle before this one -------------------------------- */
     {
@@ -587,7 +605,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         }
         /* trace_start_ok: nothing waiting, nothing of the packer written now, and the FIFO
            not full (its level alone, never tready) */
-        trace_start_ok = !waiting_at_start && !m.drops_waiting && !wr_en && m.level < depth;
+        trace_start_ok = !waiting_at_start && !m.drops_waiting && !wr_en && m.level < slots;
     }
 
     /* ---- arming --------------------------------------------------------------------------- */
@@ -599,7 +617,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         rec_set(&wr, 0, 4, REC_START);
         rec_set(&wr, 4, 4, c.fetch_epoch);
         rec_set(&wr, 32, 32, m.param_word);
-        rec_set(&wr, 64, 64, m.cycle);
+        rec_set(&wr, 64, 64, cycle_count());
         m.rec_number = 0;
         number_record(&wr, 0);
         wr_en = 1; wr_type = REC_START; start_write = 1;
@@ -608,8 +626,8 @@ void monref_step(const tap_pins_t *cap_in, int tready)
     /* ---- capture stage checks ------------------------------------------------------------ */
     unsigned raw_vec = 0;
     int underrun = 0;
-    uint64_t off_pc[7] = {0};
-    uint32_t off_instr[7] = {0};
+    uint64_t off_pc[NCLASSES] = {0};
+    uint32_t off_instr[NCLASSES] = {0};
     int ev_valid = 0, ev_killed = 0, ev_wb = 0, ev_redirect = 0, ev_untracked = 0;
     uint64_t ev_pc = 0, ev_wb_data = 0;
     uint32_t ev_instr = 0;
@@ -622,6 +640,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         int xf = c.exec_fire != 0;
         int kill = c.exec_kill != 0, redir = c.exec_redirect != 0;
         int raw = 0, overrun = 0, stale_reg = 0, stale_mem = 0, redirect = 0, pcseq = 0, orphan = 0;
+        int lost_wb = 0;
         entry_t newe, comp, old;
         int comp_valid = 0, comp_tracked = 0, comp_is_new = 0, old_valid = 0;
 
@@ -688,6 +707,10 @@ void monref_step(const tap_pins_t *cap_in, int tready)
             stale_mem = 1;
         if (wb && (!xf || underrun || (comp_tracked && (!comp.dst_valid || comp.dst != c.wb_rd))))
             orphan = 1;
+        /* the dual of the orphan: a stored right-path entry with a destination completes
+           without kill and no register write is on the tap (a write to another rd is ORPHAN) */
+        if (xf && comp_tracked && !comp.wrong && comp.dst_valid && !kill && !wb)
+            lost_wb = 1;
 
         /* PC sequence and static targets */
         uint64_t exp = m.exp_pc;
@@ -804,7 +827,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
 
         raw_vec = (unsigned)raw | (unsigned)stale_reg << 1 | (unsigned)stale_mem << 2 |
                   (unsigned)redirect << 3 | (unsigned)pcseq << 4 | (unsigned)orphan << 5 |
-                  (unsigned)(overrun || underrun) << 6;
+                  (unsigned)(overrun || underrun) << 6 | (unsigned)lost_wb << 7;
         off_pc[0] = c.decode_pc;            off_instr[0] = c.decode_instr;
         off_pc[1] = comp.pc;                off_instr[1] = comp.instr;
         off_pc[2] = old.pc;                 off_instr[2] = old.instr;
@@ -814,6 +837,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         off_instr[5] = comp_valid ? comp.instr : 0;
         off_pc[6] = overrun ? c.decode_pc : exp_start;
         off_instr[6] = overrun ? c.decode_instr : 0;
+        off_pc[7] = comp.pc;                off_instr[7] = comp.instr;
 
         ev_valid = xf && comp_valid;
         ev_killed = kill;
@@ -840,20 +864,24 @@ void monref_step(const tap_pins_t *cap_in, int tready)
     int underrun_m = underrun && ((mode_class_en() >> 6) & 1);
     uint64_t cyc_pc = 0;
     uint32_t cyc_instr = 0;
-    for (int b = 0; b < 7; b++)
+    for (int b = 0; b < NCLASSES; b++)
         if ((masked >> b) & 1) {
             cyc_pc = off_pc[b];
             cyc_instr = off_instr[b];
             break;
         }
     int trigger_now = masked != 0 && !m.cap_valid;
+    /* a cross-trigger: trig_in in an active cycle with TRIG_IN_EN; it starts the freeze count
+       and sets IRQ_STATUS.TRIG_IN, never the capture or the trigger output */
+    int cross_trigger = active && c.trig_in && mode_trig_in_en();
+    int freeze_trigger = trigger_now || cross_trigger;
     int retire_inc = ev_valid && !ev_killed;
 
     m.vpulse = (uint8_t)masked;
     m.trigger = trigger_now;
     if (trigger_now) {
         m.cap_valid = 1;
-        m.cap_cycle = m.cycle;
+        m.cap_cycle = cycle_count();
         m.cap_pc = cyc_pc & m.xmask;
         m.cap_instr = cyc_instr;
         m.cap_class = masked;
@@ -868,12 +896,13 @@ void monref_step(const tap_pins_t *cap_in, int tready)
     }
     m.sticky = (m.sticky & ~m.st_sticky_clear) | masked;
     m.sticky_underrun = (m.sticky_underrun && !m.st_sticky_underrun_clear) || underrun_m;
-    for (int b = 0; b < 7; b++) {
+    for (int b = 0; b < NCLASSES; b++) {
         uint32_t base = m.st_clear_counters ? 0 : m.counts[b];
         m.counts[b] = sat_add32(base, (masked >> b) & 1);
     }
     {
-        unsigned events = (unsigned)trigger_now | (unsigned)drop_event << 1 | (unsigned)frozen_event_now << 2;
+        unsigned events = (unsigned)trigger_now | (unsigned)drop_event << 1 |
+                          (unsigned)frozen_event_now << 2 | (unsigned)cross_trigger << 3;
         m.irq_status = (m.irq_status & ~m.st_irq_clear) | events;
     }
 
@@ -900,7 +929,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         } else if (m.state == ST_WAIT_EMPTY || m.state == ST_ARMED) {
             if (active) {
                 next = ST_ARMED;
-                if (trigger_now && mode_freeze_en() && !m.freeze_counting) {
+                if (freeze_trigger && mode_freeze_en() && !m.freeze_counting) {
                     m.freeze_counting = 1;
                     m.freeze_left = mode_post_count();
                 }
@@ -941,6 +970,14 @@ void monref_step(const tap_pins_t *cap_in, int tready)
     /* ---- FIFO, timebase ------------------------------------------------------------------- */
     fifo_cycle(wr_en, &wr, tready);
     m.elapsed = start_write ? 0 : pack_write ? 1 : m.elapsed + 1;
+    {
+        /* step check: every cycle after the first out of reset, whatever the arming state */
+        int step_err = m.p.ext_timebase && m.ts_prev_valid && c.ts_value != m.ts_prev + 1;
+        m.ts_step_err = (m.ts_step_err && !m.st_clear_ts_step) || step_err;
+        info->ts_clear_kept = step_err && m.st_clear_ts_step;
+        m.ts_prev = c.ts_value;
+        m.ts_prev_valid = 1;
+    }
 
     /* ---- register writes take effect --------------------------------------------------------- */
     if (m.wr_ctrl)
@@ -950,7 +987,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
     if (m.wr_irq_enable)
         m.irq_enable = m.wr_irq_enable_value;
     m.wr_ctrl = m.wr_mode = m.wr_irq_enable = 0;
-    m.st_clear_capture = m.st_clear_counters = 0;
+    m.st_clear_capture = m.st_clear_counters = m.st_clear_ts_step = 0;
     m.st_sticky_clear = m.st_sticky_underrun_clear = m.st_irq_clear = 0;
 
     m.irq = irq_next;
@@ -973,6 +1010,9 @@ void monref_step(const tap_pins_t *cap_in, int tready)
     info->epoch_valid = m.mon_epoch_valid;
     info->window_open = m.win_open;
     info->expected_pc_valid = m.exp_valid;
+    info->cross_trigger = cross_trigger;
+    info->ts_step_err = m.ts_step_err;
+    info->cycle_count = info_cycle_count;
     info->records = m.records;
     info->dropped_total = m.dropped;
     info->retired = m.retired;

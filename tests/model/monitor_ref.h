@@ -14,6 +14,7 @@ typedef struct {
     int redirect_lat;  /* 1..3 */
     int tdata_width;   /* 128 or 256 */
     int fifo_depth;    /* 4..32 */
+    int ext_timebase;  /* 0: own cycle counter; 1: cycle_count follows the capture-stage ts_value */
 } monref_params_t;
 
 /* Registered outputs of the current cycle. tdata is meaningful while tvalid is high. */
@@ -48,6 +49,10 @@ typedef struct {
     int      epoch_valid;
     int      window_open;
     int      expected_pc_valid;
+    int      cross_trigger;    /* an accepted cross-trigger in that capture cycle */
+    int      ts_step_err;      /* STATUS.TS_STEP after the step */
+    int      ts_clear_kept;    /* a step error in the cycle of CLEAR_TS_STEP kept the bit */
+    uint64_t cycle_count;      /* the timebase's cycle_count in that cycle (the START's axis) */
     uint64_t records;          /* RECORDS counter */
     uint64_t dropped_total;    /* DROPPED counter */
     uint64_t retired;          /* RETIRED counter */
@@ -57,6 +62,11 @@ int  monref_init(const monref_params_t *params);   /* 0 on success, -1 for an il
 void monref_reset(void);                            /* a cycle with rst_n low */
 void monref_outputs(monref_out_t *out);
 
+/* The capture-stage pins of the current cycle, given before the bus accesses of the cycle
+   (with EXT_TIMEBASE = 1 the CYCLE registers read the capture-stage ts_value); monref_step
+   of the cycle takes the same pins. */
+void monref_capture(const tap_pins_t *cap);
+
 /* Bus accesses performed in the current cycle, before monref_step of that cycle.
    A read is the AR handshake cycle and returns the data of that cycle; a write is the
    cycle with address and data both held, and takes effect at the end of the cycle.
@@ -65,7 +75,8 @@ int  monref_read(uint32_t addr, uint32_t *data);
 int  monref_write(uint32_t addr, uint32_t data, uint32_t strb);
 
 /* Completes the cycle. cap holds the capture-stage pins (the core's pins of the previous
-   cycle; valid, fire, enable and pipe_empty bits zero in the first cycle after reset). */
+   cycle; valid, fire, enable, pipe_empty and trig_in bits zero in the first cycle after
+   reset; ts_value is the value of the last reset cycle then). */
 void monref_step(const tap_pins_t *cap, int tready);
 
 void monref_info(monref_info_t *info);

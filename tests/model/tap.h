@@ -1,4 +1,5 @@
-/* Tap pin values for one core cycle, shared by the core model, the monitor reference and the testbench. */
+/* Tap pin values for one core cycle, shared by the core model, the monitor reference and the
+   testbench, with the monitor's two other capture-stage inputs (the testbench drives those). */
 #ifndef APRON_TAP_H
 #define APRON_TAP_H
 #include <stdint.h>
@@ -21,6 +22,10 @@ typedef struct {
     uint8_t  dmem_valid;
     uint8_t  dmem_write;
     uint8_t  pipe_empty;
+    /* not core pins: the shared timebase and the cross-trigger input, registered in the same
+       capture stage (the core model leaves them zero) */
+    uint64_t ts_value;
+    uint8_t  trig_in;
 } tap_pins_t;
 
 /* Violation class bit positions (the specification's class vector). */
@@ -31,7 +36,8 @@ enum {
     CLASS_REDIRECT  = 3,
     CLASS_PCSEQ     = 4,
     CLASS_ORPHAN    = 5,
-    CLASS_OVERRUN   = 6
+    CLASS_OVERRUN   = 6,
+    CLASS_LOST_WB   = 7
 };
 
 #endif

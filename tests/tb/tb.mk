@@ -7,8 +7,9 @@ TB_DIR      := tests/tb
 TB_BUILD    := $(BUILD)/tb
 TB_TIMEOUT  ?= 300
 TB_SV       := $(TB_DIR)/tb_top.sv
-TB_C        := $(TB_DIR)/tb_dpi.c $(TB_DIR)/tb_scripts.c tests/model/monitor_ref.c tests/model/core_model.c
-TB_H        := $(TB_DIR)/tb_scripts.h tests/model/monitor_ref.h tests/model/core_model.h \
+TB_C        := $(TB_DIR)/tb_dpi.c $(TB_DIR)/tb_scripts.c $(TB_DIR)/tb_inject.c tests/model/monitor_ref.c \
+               tests/model/core_model.c
+TB_H        := $(TB_DIR)/tb_scripts.h $(TB_DIR)/tb_inject.h tests/model/monitor_ref.h tests/model/core_model.h \
                tests/model/tap.h tests/model/core_decode.h
 TB_CC       ?= gcc
 TB_CFLAGS   := -std=c99 -O2 -Wall -Wextra -Itests/model -I$(TB_DIR)
@@ -16,8 +17,9 @@ TB_CFLAGS   := -std=c99 -O2 -Wall -Wextra -Itests/model -I$(TB_DIR)
 # a fraction of the time, and the runs are short.
 TB_VFLAGS   := --build-jobs 4 --output-split 3000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
-# Parameter sets: the defaults at each BYPASS, XLEN 64, and the two corners.
-TB_CONFIGS           := default bypass1 bypass2 rv64 small large misc
+# Parameter sets: the defaults at each BYPASS, XLEN 64, the two corners, the defaults on the
+# shared timebase, and the release's largest configuration (the layout's).
+TB_CONFIGS           := default bypass1 bypass2 rv64 small large misc default_ext release_large
 TB_PARAMS_default    :=
 TB_PARAMS_bypass1    := -GBYPASS=1
 TB_PARAMS_bypass2    := -GBYPASS=2
@@ -25,12 +27,17 @@ TB_PARAMS_rv64       := -GXLEN=64 -GTDATA_WIDTH=256
 TB_PARAMS_small      := -GXLEN=32 -GSB_SIZE=1 -GFIFO_DEPTH=4
 TB_PARAMS_large      := -GXLEN=64 -GSB_SIZE=8 -GFIFO_DEPTH=32 -GTDATA_WIDTH=256
 TB_PARAMS_misc       := -GNREGS=16 -GSB_SIZE=4 -GEPOCH_W=3 -GREDIRECT_LAT=3 -GFIFO_DEPTH=8 -GTDATA_WIDTH=256
+TB_PARAMS_default_ext := -GEXT_TIMEBASE=1
+TB_PARAMS_release_large := -GXLEN=64 -GNREGS=32 -GSB_SIZE=8 -GEPOCH_W=4 -GBYPASS=2 -GREDIRECT_LAT=3 \
+                           -GTDATA_WIDTH=256 -GFIFO_DEPTH=32 -GEXT_TIMEBASE=1
 TB_BYPASS_default    := 0
 TB_BYPASS_bypass1    := 1
 TB_BYPASS_bypass2    := 2
 TB_BYPASS_rv64       := 0
 TB_BYPASS_small      := 0
 TB_BYPASS_large      := 0
+TB_BYPASS_default_ext := 0
+TB_BYPASS_release_large := 2
 
 # The build always leaves a status file, so that every run can write its result.
 $(TB_BUILD)/%/build.status: $(RTL_FILES) $(SVA_FILES) $(TB_SV) $(TB_C) $(TB_H) $(TB_DIR)/tb.mk
@@ -39,7 +46,7 @@ $(TB_BUILD)/%/build.status: $(RTL_FILES) $(SVA_FILES) $(TB_SV) $(TB_C) $(TB_H) $
 	if { for src in $(TB_C); do \
 	       $(TB_CC) $(TB_CFLAGS) -c $$src -o $(@D)/obj/$$(basename $$src .c).o || exit 1; \
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(TB_C:.c=.o))); } > $$log 2>&1 \
-	   && $(VERILATOR) $(VFLAGS) $(TB_VFLAGS) $(TB_PARAMS_$*) --top-module tb_top -Mdir $(@D)/obj -o Vtb_top \
+	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(TB_VFLAGS) $(TB_PARAMS_$*) --top-module tb_top -Mdir $(@D)/obj -o Vtb_top \
 	        $(RTL_FILES) $(SVA_FILES) $(TB_SV) $$lib >> $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_top $(@D)/Vtb_top; then \
 	  echo PASS > $@; \
@@ -54,11 +61,12 @@ define tb_test_rule
 TEST_RESULTS += $(RESULTS)/tb/$(1)/$(2).result
 $(RESULTS)/tb/$(1)/$(2).result: $(TB_BUILD)/$(1)/build.status $(3)
 	@mkdir -p $$(@D) $(LOGS)/tb/$(1)
-	@log=$(LOGS)/tb/$(1)/$(2).log; \
+	@log=$(LOGS)/tb/$(1)/$(2).log; dat=$(RESULTS)/tb/$(1)/$(2).dat; rm -f $$$$dat; \
 	if [ "$$$$(cat $(TB_BUILD)/$(1)/build.status)" != PASS ]; then \
 	  cp $(TB_BUILD)/$(1)/build.log $$$$log 2>/dev/null; echo "FAIL build error" > $$@; \
 	elif timeout $(TB_TIMEOUT) $(TB_BUILD)/$(1)/Vtb_top +verilator+rand+reset+2 \
-	       +verilator+seed+$(words $(TEST_RESULTS)) $(if $(3),+elf=$(3)) $(4) > $$$$log 2>&1 \
+	       +verilator+seed+$(words $(TEST_RESULTS)) $(if $(3),+elf=$(3)) $(4) \
+	       +verilator+coverage+file+$$$$dat > $$$$log 2>&1 \
 	     && grep -q "TEST PASSED" $$$$log; then \
 	  echo PASS > $$@; \
 	else \
@@ -161,5 +169,112 @@ $(foreach seed,11 12,$(eval $(call tb_test,bypass1,fuzz_$(seed),,+test=script +s
 $(foreach seed,13 14,$(eval $(call tb_test,bypass2,fuzz_$(seed),,+test=script +script=fuzz +seed=$(seed) +register_ops +session_ops +bus_pipelined)))
 $(eval $(call tb_test,default,burst_lossless_s2,$(CASES_OUT)/rv32/alu_ops.elf,+test=program +clean +stages=2 +tready=burst +mem_lat=1 +seed=64))
 
+# ---- lost writeback (class 7): the core model's fault on each pipeline, and by hand
+$(foreach stages,2 3,$(eval $(call tb_test,default,lost_wb_s$(stages),$(TB_ELF_LOADS),\
+  +test=program +detect +faults=lost_wb@60+lost_wb@150 +stages=$(stages) +mem_lat=3 +seed=8$(stages))))
+$(eval $(call tb_test,bypass2,lost_wb_s3,$(TB_ELF_BRANCHY),+test=program +detect +faults=lost_wb@40 +stages=3 +mem_lat=4 +seed=84))
+$(foreach config,default large misc,$(eval $(call tb_test,$(config),script_lost_wb,,+test=script +script=lost_wb +seed=85)))
+
+# ---- the cross-trigger: alone, with a violation in its cycle, while FROZEN, disabled, while
+# waiting for pipe_empty and in the arming cycle
+TB_TRIG_SCRIPTS := trig_freeze trig_with_violation trig_frozen trig_disabled trig_wait_empty trig_arming
+$(foreach script,$(TB_TRIG_SCRIPTS),$(eval $(call tb_test,default,script_$(script),,+test=script +script=$(script) +seed=86)))
+$(foreach script,trig_freeze trig_with_violation,$(eval $(call tb_test,small,script_$(script),,+test=script +script=$(script) +seed=87)))
+$(eval $(call tb_test,default,register_ops_trig_s3,$(CASES_OUT)/rv32/random_7.elf,\
+  +test=program +register_ops +session_ops +random_faults=8 +trig_rate=8 +stages=3 +tready=random +seed=88))
+
+# ---- FIFO capacity: FIFO_DEPTH + 1 entries plus the output register, room from the level
+$(foreach config,default small large,$(eval $(call tb_test,$(config),script_stream_capacity,,+test=script +script=stream_capacity +seed=89)))
+
+# ---- the shared timebase (EXT_TIMEBASE 1) at the default widths: an offset start, a 64-bit
+# wrap-around, one bad step, faults captured on the shared axis, reset, random bad steps
+$(eval $(call tb_program_sweep,default_ext,$(TB_ELF32_DIRECTED)))
+$(eval $(call tb_test,default_ext,timebase_offset_s3,$(CASES_OUT)/rv32/branch_loops.elf,\
+  +test=timebase +detect +faults=lost_wb@200 +ts_base=00000000FFFFFE00 +stages=3 +mem_lat=3 +seed=91))
+$(eval $(call tb_test,default_ext,timebase_wrap_s2,$(CASES_OUT)/rv32/alu_ops.elf,\
+  +test=timebase +clean +ts_base=FFFFFFFFFFFFFF00 +stages=2 +tready=random +seed=92))
+$(eval $(call tb_test,default_ext,timebase_bad_step_s3,$(CASES_OUT)/rv32/branch_loops.elf,\
+  +test=timebase +clean +ts_base=0000123400000000 +ts_step_at=400 +ts_step=7 +ts_clear_race +stages=3 +seed=93))
+$(eval $(call tb_test,default_ext,timebase_stall_s2,$(CASES_OUT)/rv32/branch_loops.elf,\
+  +test=timebase +clean +ts_step_at=300 +ts_step=0 +stages=2 +seed=94))
+$(eval $(call tb_test,default_ext,reset_mid_s2,$(CASES_OUT)/rv32/branch_loops.elf,+test=reset_mid +clean +stages=2 +action_cycle=500 +seed=95))
+$(foreach seed,15 16,$(eval $(call tb_test,default_ext,fuzz_$(seed),,+test=script +script=fuzz +seed=$(seed) +register_ops +session_ops +reset_ops +bus_pipelined +ts_glitch_rate=10 +trig_rate=5)))
+$(foreach script,stream_capacity sat_overflow trig_with_violation,$(eval $(call tb_test,default_ext,script_$(script),,+test=script +script=$(script) +seed=96)))
+
+# ---- release_large: XLEN 64, eight slots, BYPASS 2, REDIRECT_LAT 3, 256-bit records, a
+# 32-deep FIFO on the shared timebase
+$(eval $(call tb_program_sweep,release_large,$(CASES_ELF64)))
+$(foreach script,stream stream_capacity loaduse_mispredict store_branch_fill lost_wb trig_with_violation,\
+  $(eval $(call tb_test,release_large,script_$(script),,+test=script +script=$(script) +seed=97)))
+$(foreach seed,17 18,$(eval $(call tb_test,release_large,fuzz_$(seed),,+test=script +script=fuzz +seed=$(seed) +register_ops +session_ops +reset_ops +bus_pipelined +ts_glitch_rate=5 +trig_rate=5)))
+$(foreach stages,2 3,$(eval $(call tb_test,release_large,inject_calls_s$(stages),$(CASES_OUT)/rv64/calls.elf,\
+  +test=program +detect +random_faults=10 +trig_rate=3 +stages=$(stages) +mem_lat=3 +seed=$(words $(TEST_RESULTS)))))
+$(eval $(call tb_test,release_large,lost_wb_s3,$(CASES_OUT)/rv64/load_use.elf,+test=program +detect +faults=lost_wb@60 +stages=3 +mem_lat=2 +seed=98))
+$(eval $(call tb_test,release_large,timebase_bad_step_s3,$(CASES_OUT)/rv64/branch_loops.elf,\
+  +test=timebase +clean +ts_base=7FFFFFFFFFFFFF80 +ts_step_at=400 +ts_step=FFFFFFFFFFFFFFFF +ts_clear_race +stages=3 +seed=99))
+
 .PHONY: tb
 tb: $(filter $(RESULTS)/tb/%,$(TEST_RESULTS))
+
+# ---- detection at scale: on every parameter set and both pipelines, long runs (the program
+# repeated) with fault sites drawn over the whole run, hard places among them; each run writes
+# $(RESULTS)/tb/<config>/<test>.detect and tests/tb/detect_table.py sums them up in `make test`.
+TB_SCALE_PLAN   := gap=10:50,hard=20
+TB_SCALE_DONE   :=
+TB_DETECT_FILES :=
+tb_comma        := ,
+tb_scale_xlen = $(if $(findstring -GXLEN=64,$(TB_PARAMS_$(1))),rv64,rv32)
+# load waits up to SB_SIZE + 4 cycles on the three-stage core, so that its scoreboard fills
+# (an overfill needs a full one) at every SB_SIZE; the two-stage core keeps short ones
+tb_scale_sb = $(or $(patsubst -GSB_SIZE=%,%,$(filter -GSB_SIZE=%,$(TB_PARAMS_$(1)))),2)
+tb_scale_lat = $(if $(filter 3,$(2)),$(word $(call tb_scale_sb,$(1)),5 6 7 8 9 10 11 12),$(3))
+# $(call tb_scale,config,name,elf,plusargs,passes): passes chosen for about 10,000 cycles a run
+define tb_scale
+TB_SCALE_DONE += $(2)
+TB_DETECT_FILES += $(RESULTS)/tb/$(1)/$(2).detect
+$(call tb_test,$(1),$(2),$(3),+test=program +inject=passes=$(5)$(tb_comma)$(TB_SCALE_PLAN) \
+  +fault_table=$(RESULTS)/tb/$(1)/$(2).detect +seed=$(words 1000 $(TB_SCALE_DONE)) +max_cycles=1000000 $(4))
+endef
+$(foreach config,$(TB_CONFIGS),$(foreach stages,2 3,\
+  $(eval $(call tb_scale,$(config),scale_random_s$(stages),\
+    $(CASES_OUT)/$(call tb_scale_xlen,$(config))/random_$(call tb_pick,x $(TB_SCALE_DONE),1 2 3 4 5 6 7 8).elf,\
+    +stages=$(stages) +mem_lat=$(call tb_scale_lat,$(config),$(stages),$(call tb_pick,x $(TB_SCALE_DONE),2 4 1 3)) \
+    +tready=$(call tb_pick,x $(TB_SCALE_DONE),long random),16)) \
+  $(eval $(call tb_scale,$(config),scale_calls_s$(stages),$(CASES_OUT)/$(call tb_scale_xlen,$(config))/calls.elf,\
+    +stages=$(stages) +mem_lat=$(call tb_scale_lat,$(config),$(stages),3) +tready=long,3)) \
+  $(eval $(call tb_scale,$(config),scale_wrong_path_s$(stages),$(CASES_OUT)/$(call tb_scale_xlen,$(config))/wrong_path.elf,\
+    +stages=$(stages) +mem_lat=2 +tready=random,80))))
+# stores and branches behind long load waits fill the three-stage core's scoreboard at any
+# SB_SIZE, so that overfills (and the untracked mode after them) occur on every parameter set
+$(foreach config,$(TB_CONFIGS),$(eval $(call tb_scale,$(config),scale_store_fill_s3,\
+  $(CASES_OUT)/$(call tb_scale_xlen,$(config))/store_fill.elf,+stages=3 +mem_lat=$(call tb_scale_lat,$(config),3,) \
+  +tready=random,16)))
+# the post-trigger freeze count: one longer than the run, one that ends in FROZEN near its end
+$(eval $(call tb_scale,default,scale_freeze_count_s3,$(CASES_OUT)/rv32/random_3.elf,\
+  +stages=3 +mem_lat=3 +mode=FFFF06FF +tready=random,16))
+$(eval $(call tb_scale,small,scale_freeze_end_s2,$(CASES_OUT)/rv32/branch_loops.elf,\
+  +stages=2 +mem_lat=2 +mode=196406FF +tready=long,4))
+
+# The detection table over the runs above is a test of its own: it fails on a missing or
+# unparsed detection file, an unexplained miss or a total below the target. `make test` prints
+# the table; `make detect-table` builds it alone.
+TB_DETECT_TABLE := $(RESULTS)/tb/detection_table.result
+TEST_RESULTS += $(TB_DETECT_TABLE)
+$(TB_DETECT_TABLE): $(TB_DETECT_FILES:.detect=.result) tests/tb/detect_table.py
+	@mkdir -p $(@D) $(LOGS)/tb
+	@if $(CASES_PYTHON) tests/tb/detect_table.py --results $(RESULTS) $(TB_DETECT_FILES) \
+	     > $(LOGS)/tb/detection_table.log 2>&1; then \
+	  echo PASS > $@; \
+	else \
+	  echo "FAIL (see the detection table)" > $@; \
+	fi; \
+	echo "$$(cut -d' ' -f1 $@) tb/detection_table"
+
+.PHONY: detect-table
+detect-table: $(TB_DETECT_TABLE)
+	@cat $(LOGS)/tb/detection_table.log
+
+# ---- the post-trigger freeze at the largest POST_COUNT (65535): the trigger early in the
+# program, FROZEN 65535 active cycles later, long after the core has halted
+$(eval $(call tb_test,default,freeze_post_max_s3,$(TB_ELF_BRANCHY),+test=freeze +stages=3 +mode=FFFF067F \
+  +irq_enable=7 +faults=wrong_target@100 +seed=53))

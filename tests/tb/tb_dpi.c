@@ -4,6 +4,7 @@
 #include "core_model.h"
 #include "monitor_ref.h"
 #include "tb_scripts.h"
+#include "tb_inject.h"
 
 #include <stdio.h>
 #include <stdlib.h>
@@ -41,7 +42,8 @@ void tb_script_request_length(int cycles) { script_length_request = cycles; }
 
 static const char *const fault_names[FAULT_KIND_COUNT] = {
     "none", "raw", "stale_reg", "stale_mem", "late_fetch", "misdirected_fetch",
-    "skip_retire", "wrong_target", "spurious_wb", "misdirected_wb", "sb_overfill", "dup_retire"
+    "skip_retire", "wrong_target", "spurious_wb", "misdirected_wb", "sb_overfill", "dup_retire",
+    "lost_wb", "late_fetch_1"
 };
 
 static uint32_t next_random(void)
@@ -57,8 +59,8 @@ static uint32_t next_random(void)
 /* ---- setup ------------------------------------------------------------------------------ */
 
 int tb_setup(const char *elf, const char *script, int xlen, int nregs, int sb_size, int epoch_w,
-             int bypass, int redirect_lat, int tdata_width, int fifo_depth, int stages,
-             int mem_lat, int seed)
+             int bypass, int redirect_lat, int tdata_width, int fifo_depth, int ext_timebase,
+             int stages, int mem_lat, int seed)
 {
     memset(&g, 0, sizeof g);
     g.params.xlen = xlen;
@@ -69,6 +71,7 @@ int tb_setup(const char *elf, const char *script, int xlen, int nregs, int sb_si
     g.params.redirect_lat = redirect_lat;
     g.params.tdata_width = tdata_width;
     g.params.fifo_depth = fifo_depth;
+    g.params.ext_timebase = ext_timebase;
     g.rng = (uint32_t)seed * 2654435761u + 0x6b43a9b5u;
     if (g.rng == 0)
         g.rng = 1;
@@ -115,6 +118,7 @@ int tb_setup(const char *elf, const char *script, int xlen, int nregs, int sb_si
             continue;
         g.kinds[g.nkinds++] = k;
     }
+    inject_setup(&g.params, stages, seed, g.kinds, g.nkinds);
     return 0;
 }
 
@@ -138,6 +142,11 @@ void tb_next_pins(int source)
 /* The testbench's own bad input on pipe_empty, seen by the reference as by the DUT. */
 void tb_override_pipe_empty(int value) { g.cur.pipe_empty = (uint8_t)(value != 0); }
 
+/* The monitor's inputs beside the tap, driven by the testbench in the current cycle and
+   registered in the same capture stage as the tap pins. A script's trig_in is ORed in. */
+void tb_set_ts_value(long long value) { g.cur.ts_value = (uint64_t)value; }
+void tb_set_trig_in(int value) { g.cur.trig_in = (uint8_t)(g.cur.trig_in || value != 0); }
+
 long long tb_pin(int index)
 {
     const tap_pins_t *p = &g.cur;
@@ -159,6 +168,8 @@ long long tb_pin(int index)
     case 14: return p->dmem_valid;
     case 15: return p->dmem_write;
     case 16: return p->pipe_empty;
+    case 17: return p->trig_in;
+    case 18: return (long long)p->ts_value;
     default: return 0;
     }
 }
@@ -186,6 +197,16 @@ int tb_script_checkpoint(int i, int *mask, int *value)
     return pin;
 }
 
+int tb_script_checkpoint_reg(int i, int *addr, int *mask, int *value)
+{
+    uint32_t a = 0, m = 0, v = 0;
+    int pin = script_checkpoint_reg(i, &a, &m, &v);
+    *addr = (int)a;
+    *mask = (int)m;
+    *value = (int)v;
+    return pin;
+}
+
 long long tb_script_figure(const char *name) { return script_figure(name); }
 
 /* ---- reference ---------------------------------------------------------------------------- */
@@ -194,6 +215,7 @@ void tb_ref_reset_cycle(void)
 {
     monref_reset();
     g.prev = g.cur;
+    monref_capture(&g.prev);
 }
 
 void tb_ref_step(int tready, int first_after_reset)
@@ -210,10 +232,13 @@ void tb_ref_step(int tready, int first_after_reset)
         cap.dmem_valid = 0;
         cap.dmem_write = 0;
         cap.pipe_empty = 0;
+        cap.trig_in = 0;
     }
     monref_step(&cap, tready);
     monref_info(&g.info);
+    inject_observe(&g.info, tready);
     g.prev = g.cur;
+    monref_capture(&g.prev);
 }
 
 long long tb_ref_out(int index)
@@ -274,6 +299,10 @@ long long tb_ref_info(int index)
     case 19: return i->expected_pc_valid;
     case 20: return i->end_waiting;
     case 21: return i->dropped_type;
+    case 22: return i->cross_trigger;
+    case 23: return i->ts_step_err;
+    case 24: return (long long)i->cycle_count;
+    case 25: return i->ts_clear_kept;
     default: return 0;
     }
 }
@@ -350,6 +379,8 @@ void tb_random_tick(void)
 {
     uint64_t now;
     int fired;
+    if (g.have_core)
+        inject_tick();
     if (!g.have_core || (g.random_left <= 0 && g.random_pending == 0))
         return;
     now = core_cycle();

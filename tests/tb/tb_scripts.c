@@ -1,6 +1,7 @@
 /* Directed tap scripts: pin sequences written by hand for the specification's corner cases
    (load-use after a misprediction, a scoreboard of stores and branches, x0, delta saturation
-   with overflow, stream capacity, extension records), with hand-derived expectations. */
+   with overflow, stream capacity, extension records, lost writebacks, the cross-trigger),
+   with hand-derived expectations. */
 #include "tb_scripts.h"
 
 #include <stdlib.h>
@@ -13,7 +14,26 @@
 #define DELTA_MAX    65535
 #define HOLD_CYCLES  40          /* long enough for an AXI4-Lite STATUS read with random delays */
 
-enum { CL_RAW = 1 << 0, CL_OVERRUN = 1 << 6 };
+enum {
+    CL_RAW = 1 << CLASS_RAW, CL_PCSEQ = 1 << CLASS_PCSEQ, CL_ORPHAN = 1 << CLASS_ORPHAN,
+    CL_OVERRUN = 1 << CLASS_OVERRUN, CL_LOST_WB = 1 << CLASS_LOST_WB
+};
+
+/* Register offsets the checkpoints read. */
+#define R_STATUS      0x018u
+#define R_IRQ_STATUS  0x024u
+#define R_CAP_PC_LO   0x038u
+#define R_CAP_INSTR   0x040u
+#define R_CAP_CLASS   0x044u
+#define R_STICKY      0x050u
+#define R_COUNT7      0x07Cu
+
+/* MODE fields */
+#define M_CLASS_EN_ALL  0xFFu
+#define M_VIOL_RECORDS  (1u << 9)
+#define M_FREEZE_EN     (1u << 10)
+#define M_TRIG_IN_EN    (1u << 11)
+#define M_POST(n)       ((uint32_t)(n) << 16)
 
 typedef struct {
     tap_pins_t pins;
@@ -26,10 +46,11 @@ static struct {
     int             len, cap;
     struct { int pin, classes; } expect[MAX_EXPECT];
     int             nexpect;
-    struct { int pin; uint32_t mask, value; } check[MAX_CHECK];
+    struct { int pin; uint32_t addr, mask, value; } check[MAX_CHECK];
     int             ncheck;
     struct { const char *name; long long value; } figure[MAX_FIGURE];
     int             nfigure;
+    int             busy_until;     /* pipe_empty held low on the pins before this index */
 } s;
 
 /* ---- instruction encodings ------------------------------------------------------------ */
@@ -125,14 +146,20 @@ static void expect(int pin, int classes)
     }
 }
 
-static void checkpoint(int pin, uint32_t mask, uint32_t value)
+static void checkpoint_at(int pin, uint32_t addr, uint32_t mask, uint32_t value)
 {
     if (s.ncheck < MAX_CHECK) {
         s.check[s.ncheck].pin = pin;
+        s.check[s.ncheck].addr = addr;
         s.check[s.ncheck].mask = mask;
         s.check[s.ncheck].value = value;
         s.ncheck++;
     }
+}
+
+static void checkpoint(int pin, uint32_t mask, uint32_t value)
+{
+    checkpoint_at(pin, R_STATUS, mask, value);
 }
 
 static void figure(const char *name, long long value)
@@ -152,12 +179,22 @@ static void tready_low(int first, int last)
     }
 }
 
-/* One instruction issued and completed in the same cycle, as on a two-stage core. */
-static void retire_now(int i, uint64_t pc, int value)
+static void trig(int i)
 {
-    issue(i, pc, ADDI(1, 1, 1), 0);
+    at(i)->trig_in = 1;
+}
+
+/* One instruction issued and completed in the same cycle, as on a two-stage core. */
+static void retire_now_epoch(int i, uint64_t pc, int value, int epoch)
+{
+    issue(i, pc, ADDI(1, 1, 1), epoch);
     fire(i, 0, 0, 0);
     writeback(i, 1, (uint64_t)value);
+}
+
+static void retire_now(int i, uint64_t pc, int value)
+{
+    retire_now_epoch(i, pc, value, 0);
 }
 
 /* pipe_empty follows the tap contract: nothing in flight and no redirect pending at the start
@@ -333,7 +370,8 @@ static int build_x0_outstanding(void)
 }
 
 /* tready low while the delta saturates and the FIFO is full in the same cycle: the EXTENSION
-   is dropped, a later retire too, and the marker counts both plus the record it displaces. */
+   is dropped, a later retire too, and the marker counts both plus the record it displaces.
+   Room comes from the registered level, so tready rises one cycle before the marker's. */
 static int build_sat_overflow(void)
 {
     int depth = s.cfg.fifo_depth;
@@ -342,8 +380,9 @@ static int build_sat_overflow(void)
     uint64_t pc = PC0;
     int value = 0;
     at(0);
-    /* START at event cycle 1 sits in the output register; the FIFO takes exactly depth retires */
-    for (int i = 1; i <= depth; i++, pc += 4)
+    /* START at event cycle 1 sits in the output register; the FIFO takes exactly depth + 1
+       retires (event cycles 2 .. depth + 2) */
+    for (int i = 1; i <= depth + 1; i++, pc += 4)
         retire_now(i, pc, ++value);
     retire_now(drop_pin, pc, ++value);
     pc += 4;
@@ -351,14 +390,14 @@ static int build_sat_overflow(void)
     pc += 4;
     for (int i = marker_pin + 1; i <= marker_pin + 3; i++, pc += 4)
         retire_now(i, pc, ++value);
-    tready_low(0, marker_pin + 1);
+    tready_low(0, marker_pin);
     at(marker_pin + 40);
     figure("dropped", 3);
     figure("markers", 1);
     figure("marker_count", 3);
-    figure("marker_elapsed", marker_pin - depth);
+    figure("marker_elapsed", marker_pin - depth - 1);
     figure("extensions", 0);
-    figure("retire_records", depth + 3);
+    figure("retire_records", depth + 1 + 3);
     return 0;
 }
 
@@ -368,29 +407,31 @@ static int build_sat_overflow(void)
 static int build_sat_after_drop(void)
 {
     int depth = s.cfg.fifo_depth;
-    int marker_pin = depth + 1 + DELTA_MAX + 40;
+    int marker_pin = depth + 2 + DELTA_MAX + 40;
     uint64_t pc = PC0;
     int value = 0;
     at(0);
-    for (int i = 1; i <= depth + 1; i++, pc += 4)      /* the last one finds no room */
+    for (int i = 1; i <= depth + 2; i++, pc += 4)      /* the last one finds no room */
         retire_now(i, pc, ++value);
     retire_now(marker_pin, pc, ++value);
     pc += 4;
     retire_now(marker_pin + 1, pc, ++value);
-    tready_low(0, marker_pin + 1);
+    tready_low(0, marker_pin);
     at(marker_pin + 40);
     figure("dropped", 2);
     figure("markers", 1);
     figure("marker_count", 2);
-    figure("marker_elapsed", marker_pin - depth);
+    figure("marker_elapsed", marker_pin - depth - 1);
     figure("extensions", 0);
-    figure("retire_records", depth + 1);
+    figure("retire_records", depth + 2);
     return 0;
 }
 
 /* One record a cycle sustained with tready high; a tready-low burst of exactly FIFO_DEPTH
-   cycles loses nothing; a burst one cycle longer loses one record and the marker displaces
-   the next. */
+   cycles loses nothing (the level then stays at FIFO_DEPTH, one in one out); a burst one
+   cycle longer fills all FIFO_DEPTH + 1 entries, and with records continuing the record of
+   the cycle after it finds no room (room comes from the registered level), and the marker
+   displaces the next. */
 static int build_stream(void)
 {
     int depth = s.cfg.fifo_depth;
@@ -412,7 +453,297 @@ static int build_stream(void)
     figure("marker_elapsed", 2);
     figure("min_sustained", 200);
     figure("retire_records", 399);
-    figure("max_level", depth);
+    figure("max_level", depth + 1);
+    return 0;
+}
+
+/* The exact capacity: FIFO_DEPTH + 1 entries plus the output register. A tready-low burst of
+   FIFO_DEPTH + 1 cycles at one record a cycle, with no record in the cycle it ends, loses
+   nothing; a burst of FIFO_DEPTH + 2 cycles drops exactly its last record (one record more
+   than the capacity); and with the output register empty, FIFO_DEPTH + 2 records held behind
+   tready low leave the FIFO exactly full with no drop. Write cycle = pin index + 2. */
+static int build_stream_capacity(void)
+{
+    int depth = s.cfg.fifo_depth;
+    int burst_a = 50, burst_b = 250, fill_c = 400;
+    int gap_a = burst_a + depth + 1 - 2;      /* no record written in the cycle burst A ends */
+    int gap_b = burst_b + depth + 2 - 2;      /* nor in the cycle burst B ends */
+    int hold_c = fill_c + depth + 12;
+    uint64_t pc = PC0;
+    int value = 0, retires = 0;
+    at(0);
+    for (int i = 1; i <= 150; i++) {
+        if (i == gap_a)
+            continue;
+        retire_now(i, pc, ++value);
+        pc += 4;
+        retires++;
+    }
+    tready_low(burst_a, burst_a + depth);
+    for (int i = 200; i <= 330; i++) {
+        if (i == gap_b)
+            continue;
+        retire_now(i, pc, ++value);
+        pc += 4;
+        retires++;
+    }
+    /* the record of write cycle burst_b + depth + 1 is the first drop; the next written
+       record (write cycle burst_b + depth + 3) is displaced by the marker */
+    tready_low(burst_b, burst_b + depth + 1);
+    for (int i = fill_c; i <= fill_c + depth + 1; i++) {
+        retire_now(i, pc, ++value);
+        pc += 4;
+        retires++;
+    }
+    tready_low(fill_c, hold_c + HOLD_CYCLES);
+    checkpoint(hold_c, 0x3f10u, (uint32_t)(depth + 1) << 8);   /* full, nothing dropped */
+    at(hold_c + HOLD_CYCLES + 60);
+    figure("dropped", 2);
+    figure("markers", 1);
+    figure("marker_count", 2);
+    figure("marker_elapsed", 3);
+    figure("retire_records", retires - 2);
+    figure("max_level", depth + 1);
+    return 0;
+}
+
+/* LOST_WB, the dual of the orphan writeback: raised for a stored right-path completion with
+   a destination, without kill and with no register write; together with RAW in one cycle the
+   capture takes the RAW offender. A same-cycle insert counts as stored. Not raised for a
+   write to another rd (ORPHAN), a killed completion (PCSEQ), a wrong-path completion
+   (PCSEQ) or an untracked completion. */
+static int build_lost_wb(void)
+{
+    int size = s.cfg.sb_size;
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e1 = 1 & (int)mask;
+    uint64_t pc = PC0, target;
+    int i;
+    if (size < 2)
+        return -1;
+    at(0);
+    /* RAW and LOST_WB in one cycle: the first capture takes the issuing reader */
+    issue(1, pc, ADDI(1, 0, 1), 0);
+    issue(2, pc + 4, LW(5, 2, 0), 0);
+    fire(3, 0, 0, 0);                                  /* ADDI x1 completes, no writeback */
+    issue(3, pc + 8, ADD(6, 5, 0), 0);                 /* reads x5 of the waiting load */
+    expect(3, CL_RAW | CL_LOST_WB);
+    dmem(4, 0);
+    fire(5, 0, 0, 0);
+    writeback(5, 5, 0x55);
+    fire(6, 0, 0, 0);
+    writeback(6, 6, 0x66);
+    pc += 12;
+    /* a same-cycle insert that completes without its write */
+    issue(8, pc, ADDI(1, 1, 1), 0);
+    fire(8, 0, 0, 0);
+    expect(8, CL_LOST_WB);
+    pc += 4;
+    /* a write to another rd: ORPHAN alone */
+    issue(10, pc, ADDI(2, 0, 2), 0);
+    fire(11, 0, 0, 0);
+    writeback(11, 9, 0x99);
+    expect(11, CL_ORPHAN);
+    pc += 4;
+    /* a killed right-path completion: a skipped retire, no LOST_WB */
+    issue(13, pc, ADDI(3, 0, 3), 0);
+    fire(14, 1, 0, 0);
+    expect(14, CL_PCSEQ);
+    pc += 4;
+    /* a wrong-path completion without kill and without write: PCSEQ alone */
+    issue(16, pc, BEQ(0, 0, 0x40), 0);
+    issue(17, pc + 4, ADDI(4, 0, 4), 0);
+    target = pc + 0x40;
+    fire(18, 0, 1, target);
+    fetch(19, target, e1);
+    fire(19, 0, 0, 0);
+    expect(19, CL_PCSEQ);
+    pc = target;
+    retire_now_epoch(21, pc, 0x21, e1);
+    pc += 4;
+    /* untracked completions are not checked: fill the scoreboard with stores, overrun with a
+       writer, complete everything without writes */
+    i = 23;
+    for (int k = 0; k < size; k++, i++, pc += 4)
+        issue(i, pc, SW(1, 2, 4 * k), e1);
+    issue(i, pc, ADDI(7, 0, 7), e1);
+    expect(i, CL_OVERRUN);
+    i++;
+    pc += 4;
+    for (int k = 0; k <= size; k++, i++)
+        fire(i, 0, 0, 0);
+    i += 2;
+    retire_now_epoch(i, pc, 0x77, e1);
+    i++;
+    checkpoint_at(i + 4, R_CAP_CLASS, 0x1ffu, CL_RAW | CL_LOST_WB);
+    checkpoint_at(i + 5, R_CAP_PC_LO, 0xffffffffu, (uint32_t)(PC0 + 8));
+    checkpoint_at(i + 6, R_CAP_INSTR, 0xffffffffu, ADD(6, 5, 0));
+    checkpoint_at(i + 7, R_STICKY, 0x1ffu, CL_RAW | CL_PCSEQ | CL_ORPHAN | CL_OVERRUN | CL_LOST_WB);
+    checkpoint_at(i + 8, R_COUNT7, 0xffffffffu, 2);
+    at(i + 8 + 6 * HOLD_CYCLES);
+    /* completions without kill: ADDI x1, LW, ADD, ADDI x1, ADDI x2, BEQ, the wrong-path ADDI
+       x4 (a RETIRE record too), ADDI, size stores, the untracked ADDI x7, ADDI */
+    figure("retire_records", 10 + size);
+    return 0;
+}
+
+/* ---- the cross-trigger (trig_in): each script runs in its own session with its MODE ---- */
+
+/* trig_in alone freezes: the count starts at its capture cycle, no capture, no trigger
+   output, IRQ_STATUS TRIG_IN and FROZEN. */
+static int build_trig_freeze(void)
+{
+    uint64_t pc = PC0;
+    at(0);
+    for (int i = 1; i <= 20; i++, pc += 4)
+        retire_now(i, pc, i);
+    trig(5);                                   /* capture cycle 6; POST_COUNT 6: FROZEN from 13 */
+    trig(30);                                  /* FROZEN: ignored */
+    checkpoint_at(40, R_STATUS, 0x23u, 0x03u);
+    checkpoint_at(41, R_IRQ_STATUS, 0xfu, 0xcu);
+    checkpoint_at(42, R_CAP_CLASS, 0x1ffu, 0);
+    at(42 + 4 * HOLD_CYCLES);
+    figure("mode", M_POST(6) | M_TRIG_IN_EN | M_FREEZE_EN | M_VIOL_RECORDS | M_CLASS_EN_ALL);
+    figure("irq_enable", 0xf);
+    figure("triggers", 0);
+    figure("freeze_end", 13);
+    figure("retire_records", 11);              /* pins 1 .. 11: capture cycles 2 .. 12 */
+    return 0;
+}
+
+/* trig_in and a violation in one cycle are one trigger; a second trig_in and a second
+   violation while the count runs change nothing of it. */
+static int build_trig_with_violation(void)
+{
+    uint64_t pc = PC0;
+    at(0);
+    for (int i = 1; i <= 20; i++) {
+        if (i == 5 || i == 9)
+            continue;
+        retire_now(i, pc, i);
+        pc += 4;
+    }
+    writeback(5, 3, 0x99);                     /* no completion: ORPHAN, expected PC reported */
+    trig(5);
+    trig(8);
+    writeback(9, 3, 0x98);
+    expect(5, CL_ORPHAN);
+    expect(9, CL_ORPHAN);
+    checkpoint_at(40, R_STATUS, 0x23u, 0x23u);
+    checkpoint_at(41, R_IRQ_STATUS, 0xfu, 0xdu);
+    checkpoint_at(42, R_CAP_CLASS, 0x1ffu, CL_ORPHAN);
+    checkpoint_at(43, R_CAP_PC_LO, 0xffffffffu, (uint32_t)(PC0 + 16));
+    checkpoint_at(44, R_CAP_INSTR, 0xffffffffu, 0);
+    at(44 + 6 * HOLD_CYCLES);
+    figure("mode", M_POST(6) | M_TRIG_IN_EN | M_FREEZE_EN | M_VIOL_RECORDS | M_CLASS_EN_ALL);
+    figure("irq_enable", 0xf);
+    figure("triggers", 1);
+    figure("freeze_end", 13);
+    figure("retire_records", 9);               /* pins 1..4, 6..8, 10, 11 */
+    return 0;
+}
+
+/* trig_in in the end cycle of a freeze and while FROZEN is ignored: no TRIG_IN status. */
+static int build_trig_frozen(void)
+{
+    uint64_t pc = PC0;
+    at(0);
+    for (int i = 1; i <= 20; i++) {
+        if (i == 5)
+            continue;
+        retire_now(i, pc, i);
+        pc += 4;
+    }
+    writeback(5, 3, 0x99);                     /* capture cycle 6; POST_COUNT 3: FROZEN from 10 */
+    expect(5, CL_ORPHAN);
+    trig(9);
+    trig(12);
+    trig(13);
+    trig(20);
+    checkpoint_at(40, R_STATUS, 0x23u, 0x23u);
+    checkpoint_at(41, R_IRQ_STATUS, 0xfu, 0x5u);
+    checkpoint_at(42, R_CAP_CLASS, 0x1ffu, CL_ORPHAN);
+    at(42 + 4 * HOLD_CYCLES);
+    figure("mode", M_POST(3) | M_TRIG_IN_EN | M_FREEZE_EN | M_VIOL_RECORDS | M_CLASS_EN_ALL);
+    figure("irq_enable", 0xf);
+    figure("triggers", 1);
+    figure("freeze_end", 10);
+    figure("retire_records", 7);               /* pins 1..4, 6..8 */
+    return 0;
+}
+
+/* With TRIG_IN_EN = 0 trig_in is ignored completely; a later violation still freezes. */
+static int build_trig_disabled(void)
+{
+    uint64_t pc = PC0;
+    int viol = 20 + 2 * HOLD_CYCLES + 5;
+    at(0);
+    for (int i = 1; i <= viol + 15; i++) {
+        if (i == viol)
+            continue;
+        retire_now(i, pc, i);
+        pc += 4;
+    }
+    trig(3);
+    trig(4);
+    trig(10);
+    checkpoint_at(15, R_STATUS, 0x23u, 0x02u);
+    checkpoint_at(16, R_IRQ_STATUS, 0xfu, 0x0u);
+    writeback(viol, 3, 0x99);                  /* capture cycle viol + 1; FROZEN from viol + 5 */
+    expect(viol, CL_ORPHAN);
+    trig(viol);
+    checkpoint_at(viol + 30, R_STATUS, 0x23u, 0x23u);
+    checkpoint_at(viol + 31, R_IRQ_STATUS, 0xfu, 0x5u);
+    at(viol + 31 + 4 * HOLD_CYCLES);
+    figure("mode", M_POST(3) | M_FREEZE_EN | M_VIOL_RECORDS | M_CLASS_EN_ALL);
+    figure("irq_enable", 0xf);
+    figure("triggers", 1);
+    figure("freeze_end", viol + 5);
+    figure("retire_records", viol + 3 - 1);    /* pins 1 .. viol + 3 but viol */
+    return 0;
+}
+
+/* trig_in while the monitor waits for pipe_empty (WAIT_EMPTY, not the arming cycle) is
+   ignored: no freeze count, no TRIG_IN status. The script starts in WAIT_EMPTY. */
+static int build_trig_wait_empty(void)
+{
+    uint64_t pc = PC0;
+    at(0);
+    s.busy_until = 10;                         /* arming cycle: capture cycle 11 */
+    trig(2);
+    trig(5);
+    trig(9);                                   /* capture cycle 10: still WAIT_EMPTY */
+    for (int i = 12; i <= 20; i++, pc += 4)
+        retire_now(i, pc, i);
+    checkpoint_at(40, R_STATUS, 0x23u, 0x02u);
+    checkpoint_at(41, R_IRQ_STATUS, 0xfu, 0x0u);
+    at(41 + 4 * HOLD_CYCLES);
+    figure("mode", M_POST(4) | M_TRIG_IN_EN | M_FREEZE_EN | M_VIOL_RECORDS | M_CLASS_EN_ALL);
+    figure("irq_enable", 0xf);
+    figure("start_waiting", 1);
+    figure("triggers", 0);
+    figure("retire_records", 9);
+    return 0;
+}
+
+/* trig_in in the arming cycle counts: the arming cycle is active. */
+static int build_trig_arming(void)
+{
+    uint64_t pc = PC0;
+    at(0);
+    s.busy_until = 10;                         /* arming cycle: capture cycle 11 */
+    trig(10);                                  /* POST_COUNT 4: FROZEN from 16 */
+    for (int i = 11; i <= 20; i++, pc += 4)
+        retire_now(i, pc, i);
+    checkpoint_at(40, R_STATUS, 0x23u, 0x03u);
+    checkpoint_at(41, R_IRQ_STATUS, 0xfu, 0xcu);
+    at(41 + 4 * HOLD_CYCLES);
+    figure("mode", M_POST(4) | M_TRIG_IN_EN | M_FREEZE_EN | M_VIOL_RECORDS | M_CLASS_EN_ALL);
+    figure("irq_enable", 0xf);
+    figure("start_waiting", 1);
+    figure("triggers", 0);
+    figure("freeze_end", 16);
+    figure("retire_records", 4);               /* pins 11 .. 14: capture cycles 12 .. 15 */
     return 0;
 }
 
@@ -563,6 +894,8 @@ static int build_fuzz(void)
             p->dmem_valid = 1;
             p->dmem_write = (uint8_t)chance(50);
         }
+        if (chance(2))
+            p->trig_in = 1;                                /* the cross-trigger, any time */
         if (inflight > 60) {
             inflight = 0;                                  /* keep the model's queue bounded */
             head = 0;
@@ -602,12 +935,30 @@ int script_build(const char *name, const script_config_t *cfg)
         rc = build_stream();
     else if (strcmp(name, "extension") == 0)
         rc = build_extension();
+    else if (strcmp(name, "stream_capacity") == 0)
+        rc = build_stream_capacity();
+    else if (strcmp(name, "lost_wb") == 0)
+        rc = build_lost_wb();
+    else if (strcmp(name, "trig_freeze") == 0)
+        rc = build_trig_freeze();
+    else if (strcmp(name, "trig_with_violation") == 0)
+        rc = build_trig_with_violation();
+    else if (strcmp(name, "trig_frozen") == 0)
+        rc = build_trig_frozen();
+    else if (strcmp(name, "trig_disabled") == 0)
+        rc = build_trig_disabled();
+    else if (strcmp(name, "trig_wait_empty") == 0)
+        rc = build_trig_wait_empty();
+    else if (strcmp(name, "trig_arming") == 0)
+        rc = build_trig_arming();
     else if (strcmp(name, "fuzz") == 0)
         rc = build_fuzz();
     else
         rc = -1;
     if (rc == 0 && strcmp(name, "fuzz") != 0)
         derive_pipe_empty();
+    for (int i = 0; rc == 0 && i < s.busy_until && i < s.len; i++)
+        s.cyc[i].pins.pipe_empty = 0;
     return rc;
 }
 
@@ -640,8 +991,15 @@ int script_checkpoint_count(void) { return s.ncheck; }
 
 int script_checkpoint(int i, uint32_t *status_mask, uint32_t *status_value)
 {
-    *status_mask = s.check[i].mask;
-    *status_value = s.check[i].value;
+    return script_checkpoint_reg(i, NULL, status_mask, status_value);
+}
+
+int script_checkpoint_reg(int i, uint32_t *addr, uint32_t *mask, uint32_t *value)
+{
+    if (addr != NULL)
+        *addr = s.check[i].addr;
+    *mask = s.check[i].mask;
+    *value = s.check[i].value;
     return s.check[i].pin;
 }
 

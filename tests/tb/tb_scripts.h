@@ -27,11 +27,15 @@ int  script_tready(int index);                     /* 1 past the end */
 int  script_expect_count(void);
 void script_expect(int i, int *pin_index, int *classes);
 
-/* Pin indices at which the testbench reads STATUS (the script holds its state there). */
+/* Pin indices at which the testbench reads a register, STATUS unless named (the script
+   holds its state there), with the expected value under a mask. */
 int  script_checkpoint_count(void);
 int  script_checkpoint(int i, uint32_t *status_mask, uint32_t *status_value);
+int  script_checkpoint_reg(int i, uint32_t *addr, uint32_t *mask, uint32_t *value);
 
-/* Hand-derived figures of the stream, by name; -1 when the script sets none. */
+/* Hand-derived figures of the stream, and the MODE and IRQ_ENABLE the script runs with
+   ("mode", "irq_enable"; "start_waiting" 1: it starts in WAIT_EMPTY rather than armed), by
+   name; -1 when the script sets none. */
 long long script_figure(const char *name);
 
 #endif

@@ -1,7 +1,8 @@
 // Top-level testbench of apron-trace: the core model (or a directed tap script) drives the
-// tap over DPI, the monitor reference predicts every output, and violation_pulse, trigger,
-// irq and every stream beat are compared with the DUT cycle by cycle. An AXI4-Lite driver,
-// an AXI4-Stream sink with tready patterns and a record decoder complete the bench.
+// tap over DPI, the testbench drives ts_value and trig_in, the monitor reference predicts every
+// output, and violation_pulse, trigger, irq and every stream beat are compared with the DUT
+// cycle by cycle. An AXI4-Lite driver, an AXI4-Stream sink with tready patterns and a record
+// decoder complete the bench.
 
 module tb_top #(
     parameter int XLEN         = 32,
@@ -11,7 +12,8 @@ module tb_top #(
     parameter int BYPASS       = 0,
     parameter int REDIRECT_LAT = 1,
     parameter int TDATA_WIDTH  = 128,
-    parameter int FIFO_DEPTH   = 16
+    parameter int FIFO_DEPTH   = 16,
+    parameter int EXT_TIMEBASE = 0
 );
 
   // ------------------------------------------------------------------ DPI
@@ -26,6 +28,7 @@ module tb_top #(
     input int redirect_lat,
     input int tdata_width,
     input int fifo_depth,
+    input int ext_timebase,
     input int stages,
     input int mem_lat,
     input int seed
@@ -34,6 +37,8 @@ module tb_top #(
   import "DPI-C" function void tb_next_pins(input int source);
   import "DPI-C" function longint tb_pin(input int index);
   import "DPI-C" function void tb_override_pipe_empty(input int value);
+  import "DPI-C" function void tb_set_ts_value(input longint value);
+  import "DPI-C" function void tb_set_trig_in(input int value);
   import "DPI-C" function int tb_script_index();
   import "DPI-C" function int tb_script_len();
   import "DPI-C" function int tb_script_tready(input int index);
@@ -45,6 +50,12 @@ module tb_top #(
   import "DPI-C" function int tb_script_checkpoint_count();
   import "DPI-C" function int tb_script_checkpoint(
     input  int i,
+    output int mask,
+    output int value
+  );
+  import "DPI-C" function int tb_script_checkpoint_reg(
+    input  int i,
+    output int addr,
     output int mask,
     output int value
   );
@@ -83,6 +94,17 @@ module tb_top #(
     input int field
   );
   import "DPI-C" function string tb_fault_name(input int kind);
+  import "DPI-C" function int tb_inject_plan(
+    input string plan,
+    input int mode,
+    input string detect_path
+  );
+  import "DPI-C" function void tb_detect_note(
+    input int index,
+    input longint at,
+    input longint seen
+  );
+  import "DPI-C" function int tb_detect_write(input string path);
 
   // ------------------------------------------------------------------ constants
   localparam int SRC_IDLE = 0, SRC_CORE = 1, SRC_SCRIPT = 2;
@@ -98,13 +120,20 @@ module tb_top #(
   localparam bit [11:0] A_CAP_CYCLE_LO = 12'h030, A_CAP_CYCLE_HI = 12'h034;
   localparam bit [11:0] A_CAP_PC_LO = 12'h038, A_CAP_PC_HI = 12'h03C;
   localparam bit [11:0] A_CAP_INSTR = 12'h040, A_CAP_CLASS = 12'h044, A_STICKY = 12'h050;
-  localparam bit [11:0] A_COUNT0 = 12'h060, A_CYCLE_LO = 12'h080, A_CYCLE_HI = 12'h084;
+  localparam bit [11:0] A_COUNT0 = 12'h060, A_COUNT7 = 12'h07C;
+  localparam bit [11:0] A_CYCLE_LO = 12'h080, A_CYCLE_HI = 12'h084;
   localparam bit [11:0] A_RETIRED_LO = 12'h088, A_RETIRED_HI = 12'h08C;
   localparam bit [11:0] A_DROPPED_LO = 12'h090, A_DROPPED_HI = 12'h094;
   localparam bit [11:0] A_RECORDS_LO = 12'h098, A_RECORDS_HI = 12'h09C;
 
+  localparam int NCLASSES = 8;
+  localparam bit [31:0] MODE_RESET = 32'h0000_02FF;
+  localparam bit [3:0] IRQ_ALL = 4'hF;
+  localparam int STATUS_TS_STEP = 6;
+  localparam bit [31:0] CTRL_CLEAR_TS_STEP = 32'h8;
   localparam bit [31:0] PARAM_WORD = {
-    12'd0,
+    11'd0,
+    1'(EXT_TIMEBASE),
     6'(FIFO_DEPTH),
     1'(TDATA_WIDTH == 256),
     2'(REDIRECT_LAT),
@@ -135,6 +164,8 @@ module tb_top #(
   logic                   tap_dmem_valid;
   logic                   tap_dmem_write;
   logic                   tap_pipe_empty;
+  logic [           63:0] ts_value;
+  logic                   trig_in;
   logic                   s_axil_awvalid;
   logic                   s_axil_awready;
   logic [           11:0] s_axil_awaddr;
@@ -170,7 +201,8 @@ module tb_top #(
       .BYPASS      (BYPASS),
       .REDIRECT_LAT(REDIRECT_LAT),
       .TDATA_WIDTH (TDATA_WIDTH),
-      .FIFO_DEPTH  (FIFO_DEPTH)
+      .FIFO_DEPTH  (FIFO_DEPTH),
+      .EXT_TIMEBASE(EXT_TIMEBASE)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -191,6 +223,8 @@ module tb_top #(
       .tap_dmem_valid   (tap_dmem_valid),
       .tap_dmem_write   (tap_dmem_write),
       .tap_pipe_empty   (tap_pipe_empty),
+      .ts_value         (ts_value),
+      .trig_in          (trig_in),
       .s_axil_awvalid   (s_axil_awvalid),
       .s_axil_awready   (s_axil_awready),
       .s_axil_awaddr    (s_axil_awaddr),
@@ -243,6 +277,15 @@ module tb_top #(
   bit [31:0] irq_enable_value;
   longint action_cycle;
   longint tail_cycles;
+  // the shared timebase and the cross-trigger input
+  bit [63:0] ts_base;  // ts_value driven in the first cycle of the run
+  longint ts_step_at;  // monitor cycle whose driven ts_value steps by ts_step instead of 1
+  bit [63:0] ts_step;
+  int ts_glitch_rate;  // per mille of cycles with a random bad step
+  int trig_rate;  // per mille of cycles with a random trig_in pulse
+  bit ts_clear_race;  // time a bad step into the cycle of a CLEAR_TS_STEP write
+  bit ts_glitch_on_clear;
+  bit bready_next;  // s_axil_bready as driven for the next cycle
 
   // ------------------------------------------------------------------ engine state
   longint mon_cycle;  // cycle number since the last reset (valid while rst_n is high)
@@ -276,6 +319,19 @@ module tb_top #(
   byte unsigned hist_ref_raw[];
   byte unsigned hist_ref_flags[];  // [0] active, [1] untracked, [2] masked-out class present
   byte unsigned hist_pins[];  // [0] fire without kill, [1] fire with kill, [2] pipe_empty
+  bit [63:0] hist_ts[];  // ts_value driven in each monitor cycle
+
+  // shared timebase
+  bit [63:0] ts_now;  // ts_value driven in the current cycle
+  longint ts_glitch_last;  // last monitor cycle whose driven ts_value did not step by one
+  longint ts_glitches;
+  longint arm_cycles[$];  // arming cycles of the reference whose START is still to come
+  longint trig_pulses;
+  longint dut_triggers;
+  longint cross_triggers;  // accepted by the reference (active, TRIG_IN_EN)
+  longint ts_clears_kept;  // a bad step in the cycle of CLEAR_TS_STEP
+  longint script_base;  // monitor cycle that drove the script's pin index 0
+  bit [63:0] session_start_ts;  // the START's absolute cycle of the session on the stream
 
   // ------------------------------------------------------------------ random numbers
   function automatic int unsigned rnd();
@@ -523,7 +579,8 @@ module tb_top #(
     end else begin
       s_axil_arvalid <= 0;
     end
-    s_axil_bready <= (rnd() % 100) < 60;
+    bready_next = (rnd() % 100) < 60;
+    s_axil_bready <= bready_next;
     s_axil_rready <= (rnd() % 100) < 60;
     s_axil_awprot <= 3'(rnd());
     s_axil_arprot <= 3'(rnd());
@@ -590,8 +647,22 @@ module tb_top #(
   int     first_end_reason;
   longint start_cycles         [$];
   int     end_reasons          [$];
+  longint end_cycles           [$];
+  longint session_start_mon;
   longint beat_run;
   longint longest_beat_run;
+
+  // +retire_log=FILE: one line per RETIRE record as decoded, for the comparison with an ISS
+  int     retire_log_fd;
+  string  retire_log_path;
+  initial begin
+    retire_log_fd = 0;
+    if ($value$plusargs("retire_log=%s", retire_log_path)) begin
+      retire_log_fd = $fopen(retire_log_path, "w");
+      if (retire_log_fd == 0) $fatal(1, "cannot open +retire_log=%s", retire_log_path);
+    end
+  end
+  final if (retire_log_fd != 0) $fclose(retire_log_fd);
 
   task automatic decode_beat(input bit [255:0] rec, input bit last);
     int     rtype = int'(rec[3:0]);
@@ -602,6 +673,27 @@ module tb_top #(
     beats++;
     case (rtype)
       REC_START: begin
+        // with EXT_TIMEBASE the absolute cycle is the shared time at which the core drove the
+        // pins of the arming cycle; the stream's own accounting stays in monitor cycles
+        if (EXT_TIMEBASE != 0) begin
+          longint arm;
+          if (arm_cycles.size() == 0)
+            $fatal(1, "cycle %0d: START record with no arming cycle left", mon_cycle);
+          arm = arm_cycles.pop_front();
+          if (arm < 1 || rec[127:64] !== hist_ts[arm-1])
+            $fatal(
+                1,
+                "cycle %0d: START of arming cycle %0d: absolute cycle expected %h (ts_value of cycle %0d) got %h",
+                mon_cycle,
+                arm,
+                (arm >= 1) ? hist_ts[arm-1] : 64'h0,
+                arm - 1,
+                rec[127:64]
+            );
+          wide = arm;
+        end else if (arm_cycles.size() > 0) begin
+          void'(arm_cycles.pop_front());
+        end
         if (rec[63:32] !== PARAM_WORD)
           $fatal(
               1,
@@ -612,6 +704,8 @@ module tb_top #(
           );
         stream_event_cycle = wide;
         stream_in_session  = 1;
+        session_start_mon  = wide;
+        session_start_ts   = rec[127:64];
         sessions++;
         start_cycles.push_back(wide);
         if (wide + 1 > mon_cycle)
@@ -638,6 +732,17 @@ module tb_top #(
         if (rtype == REC_RETIRE) begin
           retire_records++;
           last_retire_delta = delta;
+          // rd is the instruction's own field, INSTR[11:7]
+          if (retire_log_fd != 0)
+            $fdisplay(
+                retire_log_fd,
+                "RETIRE pc=%016h instr=%08h wb=%0d rd=%0d data=%016h",
+                64'(rec[64+:XLEN]),
+                rec[63:32],
+                rec[13],
+                rec[43:39],
+                64'(rec[64+XLEN+:XLEN])
+            );
           // the core drove a completion without kill one cycle before the event cycle
           if ((hist_pins[stream_event_cycle-1] & 8'h1) == 0)
             $fatal(
@@ -675,11 +780,26 @@ module tb_top #(
         if (!last) $fatal(1, "cycle %0d: END record without tlast", mon_cycle);
         stream_event_cycle += wide;
         stream_in_session = 0;
+        end_cycles.push_back(stream_event_cycle);
         if (first_end_reason < 0) first_end_reason = int'(rec[7:4]);
         end_reasons.push_back(int'(rec[7:4]));
       end
       default: $fatal(1, "cycle %0d: record of type %0d", mon_cycle, rtype);
     endcase
+    // cycle accounting on the shared axis: start time plus the own-cycle counts is the shared
+    // time of each record's event cycle, while ts_value steps by one
+    if (EXT_TIMEBASE != 0 && rtype != REC_START && ts_glitch_last < session_start_mon - 1 &&
+        stream_event_cycle >= 1 &&
+        session_start_ts + 64'(stream_event_cycle - session_start_mon) !== hist_ts[stream_event_cycle-1])
+      $fatal(
+          1,
+          "cycle %0d: record type %0d: shared time %h + %0d own cycles is not ts_value %h of its pins",
+          mon_cycle,
+          rtype,
+          session_start_ts,
+          stream_event_cycle - session_start_mon,
+          hist_ts[stream_event_cycle-1]
+      );
     if (rtype != REC_START && stream_event_cycle + 2 > mon_cycle)
       $fatal(
           1,
@@ -770,6 +890,7 @@ module tb_top #(
         );
     end
     if (mon_cycle < hist_pulse.size()) hist_pulse[mon_cycle] = violation_pulse;
+    if (trigger === 1'b1) dut_triggers++;
     if (m_axis_tvalid && m_axis_tready) begin
       bit [255:0] rec = '0;
       rec[TDATA_WIDTH-1:0] = m_axis_tdata;
@@ -792,6 +913,9 @@ module tb_top #(
     if (ref_fifo_level > ref_max_level) ref_max_level = ref_fifo_level;
     if (tb_ref_info(6) != 0 && tb_ref_info(21) == REC_RETIRE) ref_dropped_retires++;
     if (classes != 0) ref_violation_cycles++;
+    if (tb_ref_info(1) != 0) arm_cycles.push_back(mon_cycle);
+    if (tb_ref_info(22) != 0) cross_triggers++;
+    if (tb_ref_info(25) != 0) ts_clears_kept++;
     if (mon_cycle < hist_ref_raw.size()) begin
       hist_ref_raw[mon_cycle] = 8'(raw);
       hist_ref_flags[mon_cycle] = {
@@ -855,12 +979,19 @@ module tb_top #(
       source = SRC_IDLE;
     end
     if (source == SRC_SCRIPT && next_mon < 0) source = SRC_IDLE;
+    if (source == SRC_SCRIPT && tb_script_index() == 0) script_base = next_mon;
     // the script's tready belongs to the pins it drives in the same cycle
     if (tready_mode == TR_SCRIPT && !drain_mode)
       m_axis_tready <= 1'(tb_script_tready(tb_script_index()));
     tb_next_pins(source);
     if (hold_pipe_busy && source == SRC_IDLE)
       tb_override_pipe_empty(int'(empty_on_ctrl_write && ctrl_write_next));
+    tb_set_ts_value(longint'(ts_now));
+    if (trig_rate > 0 && int'(rnd() % 1000) < trig_rate) tb_set_trig_in(1);
+    if (tb_pin(17) != 0) trig_pulses++;
+    trig_in  <= 1'(tb_pin(17));
+    ts_value <= 64'(tb_pin(18));
+    if (next_mon >= 0 && next_mon < hist_ts.size()) hist_ts[next_mon] = ts_now;
     tap_fetch_valid   <= 1'(tb_pin(0));
     tap_fetch_pc      <= XLEN'(tb_pin(1));
     tap_fetch_epoch   <= EPOCH_W'(tb_pin(2));
@@ -920,11 +1051,39 @@ module tb_top #(
       // a monitor reset ends the stream without tlast; cycle numbers restart
       stream_in_session = 0;
       core_offset_valid = 0;
+      arm_cycles.delete();
+    end
+    // ts_value of the next cycle: one step a clock (reset cycles too), with the bad steps asked
+    // for; unused and random at EXT_TIMEBASE = 0
+    if (EXT_TIMEBASE == 0) begin
+      ts_now = ts_now * 64'd6364136223846793005 + 64'd1442695040888963407;
+    end else if (total_cycles > 1) begin
+      bit [63:0] step;
+      step = 64'd1;
+      if (next_mon >= 0 && next_mon == ts_step_at) step = ts_step;
+      else if (ts_glitch_rate > 0 && int'(rnd() % 1000) < ts_glitch_rate) step = 64'(rnd() % 5);
+      if (step != 64'd1) begin
+        ts_glitches++;
+        ts_glitch_last = (next_mon >= 0) ? next_mon : mon_cycle + 1;
+      end
+      ts_now = ts_now + step;
     end
     rst_n <= next_rst_n;
     drive_pins(next_mon);
     if (tready_mode != TR_SCRIPT || drain_mode) m_axis_tready <= next_tready(next_mon);
     bus_drive_next();
+    // a write held behind a B response taken in the next cycle is performed the cycle after:
+    // a bad step now shows in the capture stage exactly then
+    if (EXT_TIMEBASE != 0 && ts_glitch_on_clear && next_mon >= 0 && aw_held && w_held &&
+        b_waiting && bready_next && held_addr[11:2] == A_CTRL[11:2] && held_strb[0] &&
+        held_data[3]) begin
+      ts_now = ts_now + 64'd3;
+      ts_glitches++;
+      ts_glitch_last = next_mon;
+      tb_set_ts_value(longint'(ts_now));
+      ts_value <= ts_now;
+      hist_ts[next_mon] = ts_now;
+    end
     if (next_mon >= 0) mon_cycle = next_mon;
   end
 
@@ -1006,7 +1165,7 @@ module tb_top #(
     read_value(A_CAP_INSTR, data);
     read_value(A_CAP_CLASS, data);
     read_value(A_STICKY, data);
-    for (int k = 0; k < 7; k++) read_value(12'(A_COUNT0 + 4 * k), data);
+    for (int k = 0; k < NCLASSES; k++) read_value(12'(A_COUNT0 + 4 * k), data);
     foreach (lo_hi[k]) read_value(lo_hi[k], data);
   endtask
 
@@ -1048,15 +1207,15 @@ module tb_top #(
       return;
     end
     case (rnd() % 9)
-      0: write_ok(A_STICKY, rnd() & 32'h17F);
-      1: write_ok(A_IRQ_STATUS, rnd() & 32'h7);
-      2: write_ok(A_CTRL, 32'h1 | (rnd() & 32'h6));
-      3: write_ok(A_IRQ_ENABLE, rnd() & 32'h7);
+      0: write_ok(A_STICKY, rnd() & 32'h1FF);
+      1: write_ok(A_IRQ_STATUS, rnd() & 32'(IRQ_ALL));
+      2: write_ok(A_CTRL, 32'h1 | (rnd() & 32'hE));
+      3: write_ok(A_IRQ_ENABLE, rnd() & 32'(IRQ_ALL));
       4: begin
         axil_write(A_STICKY, rnd(), 4'(rnd()), resp);
         if (resp !== OKAY) $fatal(1, "cycle %0d: STICKY partial write: BRESP %b", mon_cycle, resp);
       end
-      5: read_value(12'(A_COUNT0 + 4 * (rnd() % 7)), data);
+      5: read_value(12'(A_COUNT0 + 4 * (rnd() % NCLASSES)), data);
       6: read_value(readable[rnd()%8], data);
       7: begin
         read_value(A_CAP_CYCLE_LO, data);
@@ -1081,18 +1240,17 @@ module tb_top #(
     mode = {
       16'(rnd() % 24),
       4'(rnd() % 4),
-      1'b0,
+      1'(rnd() % 2),
       1'(rnd() % 3 == 0),
       1'(rnd()),
       1'(rnd()),
-      1'b0,
-      7'(rnd() | ((rnd() % 2) ? 7'h7F : 7'h00))
+      8'(rnd() | ((rnd() % 2) ? 8'hFF : 8'h00))
     };
     axil_write(A_MODE, mode, (rnd() % 4 == 0) ? 4'(rnd()) : 4'hF, resp);
     // the disable may still be on its way (ENABLE is read in the write cycle)
     if (resp !== OKAY && resp !== SLVERR)
       $fatal(1, "cycle %0d: MODE write: BRESP %b", mon_cycle, resp);
-    write_ok(A_IRQ_ENABLE, rnd() & 32'h7);
+    write_ok(A_IRQ_ENABLE, rnd() & 32'(IRQ_ALL));
     wait_cycles(rnd_range(0, 10));
     write_ok(A_CTRL, 32'h1);
   endtask
@@ -1126,18 +1284,28 @@ module tb_top #(
   endtask
 
   function automatic string class_names(input int vec);
-    string names[7] = '{"RAW", "STALE_REG", "STALE_MEM", "REDIRECT", "PCSEQ", "ORPHAN", "OVERRUN"};
+    string names[8] = '{
+        "RAW",
+        "STALE_REG",
+        "STALE_MEM",
+        "REDIRECT",
+        "PCSEQ",
+        "ORPHAN",
+        "OVERRUN",
+        "LOST_WB"
+    };
     string text = "";
-    for (int b = 0; b < 7; b++) if (vec[b]) text = {text, (text == "") ? "" : "+", names[b]};
+    for (int b = 0; b < 8; b++) if (vec[b]) text = {text, (text == "") ? "" : "+", names[b]};
     return (text == "") ? "none" : text;
   endfunction
 
   // Detection against the core model's ground truth: the right class on violation_pulse
   // no later than two cycles after the pin cycle.
   task automatic report_detection(input bit must_pass);
-    int  total = tb_fault_count();
-    int  detected = 0;
-    real percent;
+    int    total = tb_fault_count();
+    int    detected = 0;
+    real   percent;
+    string detect_path;
     for (int i = 0; i < total; i++) begin
       int     kind = int'(tb_fault_field(i, 0));
       int     class_bit = int'(tb_fault_field(i, 1));
@@ -1149,6 +1317,7 @@ module tb_top #(
         seen = m;
         break;
       end
+      tb_detect_note(i, at, seen);
       if (seen >= 0) begin
         detected++;
         $display(
@@ -1181,6 +1350,9 @@ module tb_top #(
     end
     percent = (total == 0) ? 0.0 : 100.0 * real'(detected) / real'(total);
     $display("detection rate: %0d/%0d (%0.1f%%)", detected, total, percent);
+    // the per-run detection file, one line per fault, for the table over all runs
+    if ($value$plusargs("fault_table=%s", detect_path) && tb_detect_write(detect_path) != 0)
+      $fatal(1, "cannot write the detection file '%s'", detect_path);
     if (must_pass) begin
       if (total == 0) $fatal(1, "no injected fault fired: the detection rate cannot be measured");
       if (detected * 100 < 98 * total)
@@ -1198,8 +1370,11 @@ module tb_top #(
         rec_count[REC_END]);
     $display(
         "figures: drops %0d (markers %0d), longest run of beats %0d, max FIFO level %0d of %0d",
-        marker_count_sum, rec_count[REC_MARKER], longest_beat_run, ref_max_level, FIFO_DEPTH);
+        marker_count_sum, rec_count[REC_MARKER], longest_beat_run, ref_max_level, FIFO_DEPTH + 1);
     $display("figures: violation cycles %0d, bus accesses %0d", ref_violation_cycles, bus_ops_done);
+    $display(
+        "figures: trig_in pulses %0d (cross-triggers %0d), trigger pulses %0d, bad ts_value steps %0d (%0d in a CLEAR_TS_STEP cycle)",
+        trig_pulses, cross_triggers, dut_triggers, ts_glitches, ts_clears_kept);
   endtask
 
   // Every record of the run against the core model: one RETIRE per retired instruction,
@@ -1232,6 +1407,15 @@ module tb_top #(
   endtask
 
   task automatic test_program();
+    string inject_plan = "";
+    string detect_path = "";
+    // an injection plan: fault sites over the whole run, armed before the core's first cycle;
+    // the plan removes an old detection file, so that only this run's can be found
+    if ($value$plusargs("inject=%s", inject_plan)) begin
+      void'($value$plusargs("fault_table=%s", detect_path));
+      if (tb_inject_plan(inject_plan, int'(mode_value), detect_path) != 0)
+        $fatal(1, "bad +inject plan '%s'", inject_plan);
+    end
     if (has_mode) begin
       pin_source = SRC_IDLE;
       reset_left = 4;
@@ -1261,7 +1445,8 @@ module tb_top #(
     // bursts of FIFO_DEPTH low cycles, each begun with the FIFO empty, lose nothing
     if (tready_mode == TR_BURST && marker_count_sum != 0)
       $fatal(1, "tready bursts of FIFO_DEPTH cycles dropped %0d records", marker_count_sum);
-    if (fault_spec != "" || random_fault_count > 0) report_detection(expect_detect);
+    if (fault_spec != "" || random_fault_count > 0 || inject_plan != "")
+      report_detection(expect_detect);
     if (sessions == 0) $fatal(1, "no START record on the stream");
   endtask
 
@@ -1276,12 +1461,12 @@ module tb_top #(
         12'h02C,
         12'h048,
         12'h054,
-        12'h07C,
+        12'h058,
         12'h0A0,
         12'h400,
         12'hFFC
     };
-    bit [11:0] read_only[14] = '{
+    bit [11:0] read_only[15] = '{
         A_ID,
         A_VERSION,
         A_PARAM,
@@ -1292,6 +1477,7 @@ module tb_top #(
         A_CAP_CLASS,
         A_COUNT0,
         12'h078,
+        A_COUNT7,
         A_CYCLE_LO,
         A_RETIRED_LO,
         A_DROPPED_HI,
@@ -1313,8 +1499,8 @@ module tb_top #(
     axil_write(A_MODE, 32'h0000_0000, 4'hF, resp);
     if (resp !== SLVERR) $fatal(1, "MODE write while enabled: expected SLVERR got %b", resp);
     read_value(A_MODE, data);
-    if (data !== 32'h0000027F)
-      $fatal(1, "MODE after a refused write: expected 0000027F got %08h", data);
+    if (data !== MODE_RESET)
+      $fatal(1, "MODE after a refused write: expected %08h got %08h", MODE_RESET, data);
     // read-only registers: SLVERR, no side effect
     foreach (read_only[k]) begin
       axil_write(read_only[k], 32'hA5A5_5A5A, 4'hF, resp);
@@ -1324,7 +1510,7 @@ module tb_top #(
     read_value(A_ID, data);
     if (data !== 32'h41505254) $fatal(1, "ID changed by a refused write: %08h", data);
     // a write with no strobe is performed and changes nothing
-    axil_write(A_IRQ_ENABLE, 32'h7, 4'h0, resp);
+    axil_write(A_IRQ_ENABLE, 32'(IRQ_ALL), 4'h0, resp);
     if (resp !== OKAY) $fatal(1, "IRQ_ENABLE write without strobes: expected OKAY got %b", resp);
     read_value(A_IRQ_ENABLE, data);
     if (data !== 0) $fatal(1, "IRQ_ENABLE changed by a write without strobes: %08h", data);
@@ -1345,7 +1531,7 @@ module tb_top #(
 
   // Disable and enable mid-program: END (disable), re-arming at the next pipe_empty, new START.
   task automatic test_disable_enable();
-    bit [31:0] mode_next = 32'h0000_237F;  // TRACE_KILLED and 4-record packets in the new session
+    bit [31:0] mode_next = 32'h0000_23FF;  // TRACE_KILLED and 4-record packets in the new session
     start_core_with_reset();
     poll_while_running(action_cycle);
     if (tb_core_done()) $fatal(1, "the program ended before the disable point");
@@ -1411,7 +1597,7 @@ module tb_top #(
     if (data[2:0] !== 3'b101)
       $fatal(1, "IRQ_STATUS expected VIOLATION and FROZEN (101) got %03b", data[2:0]);
     if (irq !== 1'b1) $fatal(1, "irq expected high while VIOLATION and FROZEN are enabled");
-    write_ok(A_IRQ_STATUS, 32'h7);
+    write_ok(A_IRQ_STATUS, 32'(IRQ_ALL));
     wait_cycles(3);
     write_ok(A_CTRL, 32'h2);  // leave FROZEN; clear the capture on the way
     // the cleared capture reads as after reset (each read is also compared with the reference)
@@ -1471,23 +1657,163 @@ module tb_top #(
       );
   endtask
 
-  // A directed tap script with its hand-derived pulses, STATUS checkpoints and figures.
+  // The shared timebase (EXT_TIMEBASE = 1): a program with ts_value from an offset start, the
+  // capture at the shared time of the offending pins, and, with +ts_step_at, one bad step:
+  // TS_STEP set and kept until CLEAR_TS_STEP.
+  task automatic test_timebase();
+    bit [31:0] data, cap_lo, cap_hi;
+    bit [63:0] cap_cycle;
+    if (EXT_TIMEBASE == 0) $fatal(1, "the timebase test needs EXT_TIMEBASE = 1");
+    start_core_with_reset();
+    if (fault_spec != "" && tb_arm_faults(fault_spec) <= 0)
+      $fatal(1, "bad +faults specification '%s'", fault_spec);
+    if (ts_step_at > 0) begin
+      while (mon_cycle < ts_step_at - 30) @(negedge clk);
+      read_value(A_STATUS, data);
+      if (data[STATUS_TS_STEP] !== 1'b0)
+        $fatal(1, "cycle %0d: STATUS.TS_STEP set before the bad step", mon_cycle);
+      while (mon_cycle < ts_step_at + 4) @(negedge clk);
+      read_value(A_STATUS, data);
+      if (data[STATUS_TS_STEP] !== 1'b1)
+        $fatal(
+            1,
+            "cycle %0d: STATUS.TS_STEP not set by the bad step of cycle %0d",
+            mon_cycle,
+            ts_step_at
+        );
+      wait_cycles(20);
+      read_value(A_STATUS, data);
+      if (data[STATUS_TS_STEP] !== 1'b1)
+        $fatal(1, "cycle %0d: STATUS.TS_STEP not sticky", mon_cycle);
+      write_ok(A_CTRL, 32'h1 | CTRL_CLEAR_TS_STEP);
+      read_value(A_STATUS, data);
+      if (data[STATUS_TS_STEP] !== 1'b0)
+        $fatal(1, "cycle %0d: STATUS.TS_STEP not cleared by CLEAR_TS_STEP", mon_cycle);
+      read_value(A_CTRL, data);
+      if (data !== 32'h1) $fatal(1, "CTRL reads %08h after a W1P write, expected 00000001", data);
+    end
+    if (ts_clear_race) begin
+      // a step error in the cycle of the clear keeps TS_STEP set
+      longint kept_before = ts_clears_kept;
+      int tries = 0;
+      bus_pipelined = 1;
+      ts_glitch_on_clear = 1;
+      while (ts_clears_kept == kept_before && tries < 60) begin
+        fork
+          write_ok(A_IRQ_ENABLE, 32'h0);
+          begin
+            @(negedge clk);
+            write_ok(A_CTRL, 32'h1 | CTRL_CLEAR_TS_STEP);
+          end
+        join
+        tries++;
+      end
+      ts_glitch_on_clear = 0;
+      if (ts_clears_kept == kept_before)
+        $fatal(1, "no bad step met a CLEAR_TS_STEP cycle in %0d tries", tries);
+      read_value(A_STATUS, data);
+      if (data[STATUS_TS_STEP] !== 1'b1)
+        $fatal(
+            1, "cycle %0d: STATUS.TS_STEP cleared although a step error met the clear", mon_cycle
+        );
+      write_ok(A_CTRL, 32'h1 | CTRL_CLEAR_TS_STEP);
+      read_value(A_STATUS, data);
+      if (data[STATUS_TS_STEP] !== 1'b0)
+        $fatal(1, "cycle %0d: STATUS.TS_STEP not cleared by a clean CLEAR_TS_STEP", mon_cycle);
+      $display("a bad step in a CLEAR_TS_STEP cycle kept TS_STEP (after %0d tries)", tries);
+    end
+    poll_while_running(-1);
+    wait_core_done();
+    wait_cycles(int'(tail_cycles));
+    pin_source = SRC_IDLE;
+    finish_session();
+    report_figures();
+    read_value(A_STATUS, data);
+    if (data[STATUS_TS_STEP] !== 1'b0)
+      $fatal(1, "STATUS.TS_STEP set at the end of the run (bad steps after the clear: none)");
+    // the capture's cycle is the shared time at which the core drove the offending pins
+    if (tb_fault_count() > 0) begin
+      longint pin_mon = tb_fault_field(0, 2) + core_offset;
+      read_value(A_CAP_CYCLE_LO, cap_lo);
+      read_value(A_CAP_CYCLE_HI, cap_hi);
+      cap_cycle = {cap_hi, cap_lo};
+      if (pin_mon < 0 || pin_mon >= hist_ts.size() || cap_cycle !== hist_ts[pin_mon])
+        $fatal(
+            1,
+            "CAP_CYCLE %h expected ts_value %h driven with the first fault's pins (monitor cycle %0d)",
+            cap_cycle,
+            (pin_mon >= 0 && pin_mon < hist_ts.size()) ? hist_ts[pin_mon] : 64'h0,
+            pin_mon
+        );
+      $display("CAP_CYCLE %h = ts_value of the first fault's pins (monitor cycle %0d)", cap_cycle,
+               pin_mon);
+      report_detection(expect_detect);
+    end
+    if (expect_clean) begin
+      check_clean();
+      check_retire_count();
+    end
+    if (sessions == 0) $fatal(1, "no START record on the stream");
+    $display("START absolute cycles (shared axis) checked for %0d sessions", sessions);
+  endtask
+
+  // A directed tap script with its hand-derived pulses, register checkpoints and figures. A
+  // script that names a MODE runs in a session configured with it before its first pin.
   task automatic test_script();
     int expect_count = tb_script_expect_count();
     int checkpoint_count = tb_script_checkpoint_count();
     int next_checkpoint = 0;
     longint fig;
-    tready_mode = TR_SCRIPT;
-    pin_source  = SRC_SCRIPT;
-    reset_left  = 4;
-    wait_cycles(6);
+    longint script_mode = tb_script_figure("mode");
+    longint script_irq_enable = tb_script_figure("irq_enable");
+    if (script_mode >= 0) begin
+      pin_source = SRC_IDLE;
+      reset_left = 4;
+      wait_cycles(6);
+      mode_value = 32'(script_mode);
+      irq_enable_value = (script_irq_enable >= 0) ? 32'(script_irq_enable) : 32'h0;
+      if (tb_script_figure("start_waiting") > 0) begin
+        // the new session waits for pipe_empty: idle pins hold it low until the script runs
+        write_ok(A_CTRL, 32'h0);
+        wait_state(ST_OFF, 50, "disable for MODE");
+        write_ok(A_MODE, mode_value);
+        write_ok(A_IRQ_ENABLE, irq_enable_value);
+        hold_pipe_busy = 1;
+        write_ok(A_CTRL, 32'h1);
+        wait_state(ST_WAIT, 50, "enable into WAIT_EMPTY");
+        wait_cycles(2);
+      end else begin
+        configure_mode();
+      end
+      tready_mode = TR_SCRIPT;
+      pin_source  = SRC_SCRIPT;
+      wait_cycles(1);
+      hold_pipe_busy = 0;
+    end else begin
+      tready_mode = TR_SCRIPT;
+      pin_source  = SRC_SCRIPT;
+      reset_left  = 4;
+      wait_cycles(6);
+    end
     start_background_reader();
     while (tb_script_index() < tb_script_len()) begin
       if (next_checkpoint < checkpoint_count) begin
-        int mask, value;
-        int pin = tb_script_checkpoint(next_checkpoint, mask, value);
+        int addr, mask, value;
+        int pin = tb_script_checkpoint_reg(next_checkpoint, addr, mask, value);
         if (tb_script_index() >= pin) begin
-          check_status_field(mask, value, $sformatf("checkpoint %0d", next_checkpoint));
+          bit [31:0] data;
+          read_value(12'(addr), data);
+          if ((data & 32'(mask)) !== (32'(value) & 32'(mask)))
+            $fatal(
+                1,
+                "cycle %0d: checkpoint %0d: register 0x%03h expected %08h under mask %08h got %08h",
+                mon_cycle,
+                next_checkpoint,
+                addr,
+                value & mask,
+                mask,
+                data & mask
+            );
           next_checkpoint++;
           continue;
         end
@@ -1512,7 +1838,7 @@ module tb_top #(
     // pulses by hand: exactly the listed ones, nothing elsewhere (the fuzz lists none)
     for (
         longint m = 0;
-        script_name != "fuzz" && m < tb_script_len() + 2 && m < hist_pulse.size();
+        script_name != "fuzz" && m < tb_script_len() + 2 && m + script_base < hist_pulse.size();
         m++
     ) begin
       int expected = 0;
@@ -1521,17 +1847,30 @@ module tb_top #(
         int classes = tb_script_expect(i, pin);
         if (pin + 2 == m) expected = classes;
       end
-      if (hist_pulse[m] != 8'(expected))
+      if (hist_pulse[m+script_base] != 8'(expected))
         $fatal(
             1,
-            "cycle %0d: script pulse expected %02h (%s) got %02h",
-            m,
+            "cycle %0d (script pin %0d + 2): script pulse expected %02h (%s) got %02h",
+            m + script_base,
+            m - 2,
             expected,
             class_names(
                 expected
             ),
-            hist_pulse[m]
+            hist_pulse[m+script_base]
         );
+    end
+    fig = tb_script_figure("triggers");
+    if (fig >= 0 && dut_triggers != fig)
+      $fatal(1, "trigger pulses expected %0d got %0d", fig, dut_triggers);
+    fig = tb_script_figure("freeze_end");
+    if (fig >= 0) begin
+      longint seen = -1;
+      foreach (end_reasons[k]) begin
+        if (end_reasons[k] == 2 && seen < 0) seen = end_cycles[k] - script_base;
+      end
+      if (seen != fig)
+        $fatal(1, "END (freeze) expected at script event cycle %0d got %0d (-1: none)", fig, seen);
     end
     if (next_checkpoint != checkpoint_count) $fatal(1, "script checkpoints not all read");
     fig = tb_script_figure("dropped");
@@ -1597,6 +1936,17 @@ module tb_top #(
     tap_dmem_valid = 0;
     tap_dmem_write = 0;
     tap_pipe_empty = 0;
+    ts_value = 0;
+    trig_in = 0;
+    ts_glitch_last = -1;
+    ts_glitches = 0;
+    trig_pulses = 0;
+    dut_triggers = 0;
+    cross_triggers = 0;
+    ts_clears_kept = 0;
+    script_base = 0;
+    session_start_mon = 0;
+    session_start_ts = 0;
     hold_pipe_busy = 0;
     empty_on_ctrl_write = 0;
     ctrl_write_next = 0;
@@ -1668,7 +2018,7 @@ module tb_top #(
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
     if (!$value$plusargs("mode=%h", mode_value)) begin
-      mode_value = 32'h0000027F;
+      mode_value = MODE_RESET;
       has_mode   = 0;
     end else begin
       has_mode = 1;
@@ -1676,6 +2026,16 @@ module tb_top #(
     if (!$value$plusargs("irq_enable=%h", irq_enable_value)) irq_enable_value = 0;
     if (!$value$plusargs("action_cycle=%d", action_cycle)) action_cycle = 300;
     if (!$value$plusargs("tail=%d", tail_cycles)) tail_cycles = 20;
+    // the default shared start puts CYCLE_LO's carry into CYCLE_HI early in the run
+    if (!$value$plusargs("ts_base=%h", ts_base)) ts_base = 64'h0000_0000_FFFF_FC00;
+    if (!$value$plusargs("ts_step_at=%d", ts_step_at)) ts_step_at = -1;
+    if (!$value$plusargs("ts_step=%h", ts_step)) ts_step = 64'd7;
+    if (!$value$plusargs("ts_glitch_rate=%d", ts_glitch_rate)) ts_glitch_rate = 0;
+    ts_clear_race = $test$plusargs("ts_clear_race");
+    ts_glitch_on_clear = 0;
+    bready_next = 0;
+    if (!$value$plusargs("trig_rate=%d", trig_rate)) trig_rate = 0;
+    ts_now = ts_base;
     expect_clean = $test$plusargs("clean");
     expect_detect = $test$plusargs("detect");
     poll_enable = !$test$plusargs("no_poll");
@@ -1698,6 +2058,7 @@ module tb_top #(
     hist_ref_raw = new[max_cycles + 8];
     hist_ref_flags = new[max_cycles + 8];
     hist_pins = new[max_cycles + 8];
+    hist_ts = new[max_cycles + 8];
 
     rc = tb_setup(
         elf_path,
@@ -1710,6 +2071,7 @@ module tb_top #(
         REDIRECT_LAT,
         TDATA_WIDTH,
         FIFO_DEPTH,
+        EXT_TIMEBASE,
         core_stages,
         mem_latency,
         seed
@@ -1720,8 +2082,8 @@ module tb_top #(
         test_name, elf_path, script_name, core_stages, mem_latency, seed, tready_name, fault_spec,
         random_fault_count);
     $display(
-        "parameters: XLEN %0d NREGS %0d SB_SIZE %0d EPOCH_W %0d BYPASS %0d REDIRECT_LAT %0d TDATA_WIDTH %0d FIFO_DEPTH %0d",
-        XLEN, NREGS, SB_SIZE, EPOCH_W, BYPASS, REDIRECT_LAT, TDATA_WIDTH, FIFO_DEPTH);
+        "parameters: XLEN %0d NREGS %0d SB_SIZE %0d EPOCH_W %0d BYPASS %0d REDIRECT_LAT %0d TDATA_WIDTH %0d FIFO_DEPTH %0d EXT_TIMEBASE %0d",
+        XLEN, NREGS, SB_SIZE, EPOCH_W, BYPASS, REDIRECT_LAT, TDATA_WIDTH, FIFO_DEPTH, EXT_TIMEBASE);
     wait_cycles(2);
     reset_left = 0;  // the sequences below set their own reset length
     case (test_name)
@@ -1732,6 +2094,7 @@ module tb_top #(
       "freeze": test_freeze();
       "disable_at_arming": test_disable_at_arming();
       "script": test_script();
+      "timebase": test_timebase();
       default: $fatal(1, "unknown +test=%s", test_name);
     endcase
     $display("TEST PASSED");

@@ -1,6 +1,8 @@
 /* Self-test of the core model: every program on both pipelines, every BYPASS and REDIRECT_LAT,
    checking each program's own verdict, architectural agreement across configurations and the
-   tap contract on every cycle; then each fault kind, checking its ground truth against the pins. */
+   tap contract on every cycle; then each fault kind, checking its ground truth against the pins;
+   then repeated passes, and faults placed back to back, in pairs and in the untracked mode,
+   with the model's untracked bits checked against this checker's own view. */
 #include "core_model.h"
 #include "core_decode.h"
 
@@ -16,6 +18,8 @@
 #define FLAG_LOG_LIMIT   16
 #define PROGRAM_LIMIT    256
 #define RESULT_REG       10         /* a0: each program leaves 0 here on pass */
+#define SPEC_FAULT_LIMIT 4
+#define PASSES           3          /* the multi-pass runs */
 
 /* ---- a pin-level checker after the specification's monitor rules --------------------------- */
 
@@ -268,6 +272,8 @@ static unsigned check_cycle(checker_t *ck, uint64_t cycle, const tap_pins_t *pin
                     cls |= 1u << CLASS_PCSEQ;
                 rp_redirect = pins->exec_redirect;
                 ck->retires++;
+                if (entry.dec.rd != 0 && !(pins->wb_en && pins->wb_rd != 0))
+                    cls |= 1u << CLASS_LOST_WB;
                 if (ck->strict && entry.dec.rd != 0 && !(pins->wb_en && pins->wb_rd == entry.dec.rd))
                     contract_error(ck, cycle, "right-path completion of 0x%llx without its writeback",
                                    (unsigned long long)entry.pc);
@@ -334,27 +340,101 @@ static void describe(char *out, size_t size, const char *path, const core_config
              (unsigned)cfg->seed);
 }
 
-static void run_program(const char *path, const core_config_t *cfg, fault_kind_t fault, uint64_t not_before,
-                        run_result_t *result)
+static const char *fault_name(fault_kind_t k)
+{
+    static const char *names[FAULT_KIND_COUNT] = {
+        "none", "skip_raw_stall", "wrong_path_wb", "wrong_path_store", "late_target_fetch",
+        "misdirected_fetch", "skip_retire", "wrong_target", "spurious_wb", "misdirected_wb",
+        "sb_overfill", "dup_retire", "lost_wb", "late_fetch_by_one"
+    };
+    return names[k];
+}
+
+static int expected_class(fault_kind_t k)
+{
+    switch (k) {
+    case FAULT_SKIP_RAW_STALL: return CLASS_RAW;
+    case FAULT_WRONG_PATH_WB: return CLASS_STALE_REG;
+    case FAULT_WRONG_PATH_STORE: return CLASS_STALE_MEM;
+    case FAULT_LATE_TARGET_FETCH:
+    case FAULT_LATE_FETCH_BY_ONE:
+    case FAULT_MISDIRECTED_FETCH: return CLASS_REDIRECT;
+    case FAULT_SKIP_RETIRE:
+    case FAULT_WRONG_TARGET: return CLASS_PCSEQ;
+    case FAULT_SPURIOUS_WB:
+    case FAULT_MISDIRECTED_WB: return CLASS_ORPHAN;
+    case FAULT_LOST_WB: return CLASS_LOST_WB;
+    default: return CLASS_OVERRUN;
+    }
+}
+
+/* A run: the passes and the faults armed before the first cycle. */
+typedef struct {
+    int          passes;
+    int          count;
+    fault_kind_t kind[SPEC_FAULT_LIMIT];
+    uint64_t     not_before[SPEC_FAULT_LIMIT];
+    int          place[SPEC_FAULT_LIMIT];
+} run_spec_t;
+
+static uint8_t cycle_classes[CYCLE_LIMIT + IDLE_TAIL];   /* the checker's class vector per cycle */
+
+static int is_completion_fault(fault_kind_t k)
+{
+    return k == FAULT_WRONG_PATH_WB || k == FAULT_WRONG_PATH_STORE || k == FAULT_LATE_TARGET_FETCH ||
+           k == FAULT_MISDIRECTED_FETCH || k == FAULT_LATE_FETCH_BY_ONE || k == FAULT_SKIP_RETIRE ||
+           k == FAULT_WRONG_TARGET || k == FAULT_MISDIRECTED_WB || k == FAULT_LOST_WB;
+}
+
+/* The model's untracked bits of a fault fired in this cycle against the checker's own view
+   at the start of the cycle; returns 0 when they agree. */
+static int situation_mismatch(const fault_record_t *rec, int mode_at_start, int completing_untracked)
+{
+    int mode = (rec->situation & FAULT_AT_UNTRACKED_MODE) != 0;
+    int instr = (rec->situation & FAULT_AT_UNTRACKED_INSTR) != 0;
+    if (mode != mode_at_start)
+        return 1;
+    if (is_completion_fault(rec->kind))
+        return instr != completing_untracked;
+    if (rec->kind == FAULT_SKIP_RAW_STALL || rec->kind == FAULT_SB_OVERFILL)
+        return instr != mode_at_start;
+    return instr;
+}
+
+static void run_spec(const char *path, const core_config_t *cfg, const run_spec_t *spec, run_result_t *result)
 {
     checker_t ck;
     tap_pins_t pins;
     const char *err;
-    int strict = fault == FAULT_NONE;
+    int strict = spec->count == 0;
 
     memset(result, 0, sizeof *result);
+    memset(cycle_classes, 0, sizeof cycle_classes);
     if (core_init(cfg, path) != 0) {
         snprintf(result->why, sizeof result->why, "core_init failed: %s", core_error() ? core_error() : "?");
         return;
     }
-    if (fault != FAULT_NONE)
-        core_arm_fault(fault, not_before);
+    core_set_passes(spec->passes);
+    for (int i = 0; i < spec->count; i++)
+        core_arm_fault_at(spec->kind[i], spec->not_before[i], spec->place[i]);
     checker_init(&ck, cfg, strict);
     while (!core_done() && core_cycle() < CYCLE_LIMIT) {
         uint64_t now = core_cycle();
+        int records_before = core_fault_count();
+        int mode_at_start = ck.untracked;
+        int completing_untracked = ck.stored_count == 0 && ck.in_flight > 0;
         unsigned cls;
         core_step(&pins);
+        for (int i = records_before; i < core_fault_count(); i++)
+            if (situation_mismatch(core_fault(i), mode_at_start, completing_untracked)) {
+                snprintf(result->why, sizeof result->why,
+                         "fault %s in cycle %llu: untracked bits %u, the checker sees mode %d, completion untracked %d",
+                         fault_name(core_fault(i)->kind), (unsigned long long)now, core_fault(i)->situation & 3u,
+                         mode_at_start, completing_untracked);
+                return;
+            }
         cls = check_cycle(&ck, now, &pins);
+        cycle_classes[now] = (uint8_t)cls;
         if (cls != 0) {
             if (!result->any_flag)
                 result->first_flag_cycle = now;
@@ -403,32 +483,63 @@ static void run_program(const char *path, const core_config_t *cfg, fault_kind_t
     result->ok = 1;
 }
 
-/* ---- main ---------------------------------------------------------------------------------- */
-
-static const char *fault_name(fault_kind_t k)
+static void run_program(const char *path, const core_config_t *cfg, fault_kind_t fault, uint64_t not_before,
+                        run_result_t *result)
 {
-    static const char *names[FAULT_KIND_COUNT] = {
-        "none", "skip_raw_stall", "wrong_path_wb", "wrong_path_store", "late_target_fetch",
-        "misdirected_fetch", "skip_retire", "wrong_target", "spurious_wb", "misdirected_wb",
-        "sb_overfill", "dup_retire"
-    };
-    return names[k];
+    run_spec_t spec;
+    memset(&spec, 0, sizeof spec);
+    spec.passes = 1;
+    if (fault != FAULT_NONE) {
+        spec.count = 1;
+        spec.kind[0] = fault;
+        spec.not_before[0] = not_before;
+    }
+    run_spec(path, cfg, &spec, result);
 }
 
-static int expected_class(fault_kind_t k)
+/* ---- main ---------------------------------------------------------------------------------- */
+
+/* Every fired fault of a multi-fault run: the checker raises its class in its pin cycle,
+   unless the model marks it untracked (the specification leaves most of those unseen). Its
+   place bits must hold: a back-to-back fault is flagged so, a paired one shares its pin cycle
+   with a fault of another class. Returns the number of failures, printed. */
+static int check_records(const char *name, const run_spec_t *spec, int *fired_places)
 {
-    switch (k) {
-    case FAULT_SKIP_RAW_STALL: return CLASS_RAW;
-    case FAULT_WRONG_PATH_WB: return CLASS_STALE_REG;
-    case FAULT_WRONG_PATH_STORE: return CLASS_STALE_MEM;
-    case FAULT_LATE_TARGET_FETCH:
-    case FAULT_MISDIRECTED_FETCH: return CLASS_REDIRECT;
-    case FAULT_SKIP_RETIRE:
-    case FAULT_WRONG_TARGET: return CLASS_PCSEQ;
-    case FAULT_SPURIOUS_WB:
-    case FAULT_MISDIRECTED_WB: return CLASS_ORPHAN;
-    default: return CLASS_OVERRUN;
+    int failures = 0;
+    for (int i = 0; i < core_fault_count(); i++) {
+        const fault_record_t *rec = core_fault(i);
+        int untracked = (rec->situation & (FAULT_AT_UNTRACKED_MODE | FAULT_AT_UNTRACKED_INSTR)) != 0;
+        int place = FAULT_PLACE_ANY, partner = 0;
+        for (int j = 0; j < spec->count; j++)
+            if (spec->kind[j] == rec->kind)
+                place = spec->place[j];
+        for (int j = 0; j < core_fault_count(); j++)
+            if (j != i && core_fault(j)->pin_cycle == rec->pin_cycle && core_fault(j)->class_bit != rec->class_bit)
+                partner = 1;
+        if (rec->class_bit != expected_class(rec->kind) || rec->pin_cycle >= CYCLE_LIMIT) {
+            printf("FAIL %s fault %s: bad ground-truth record\n", name, fault_name(rec->kind));
+            failures++;
+            continue;
+        }
+        if (!untracked && !(cycle_classes[rec->pin_cycle] & (1u << rec->class_bit))) {
+            printf("FAIL %s fault %s at %llu: class %d not raised (situation %u)\n", name, fault_name(rec->kind),
+                   (unsigned long long)rec->pin_cycle, rec->class_bit, rec->situation);
+            failures++;
+        }
+        if (place == FAULT_PLACE_BACK_TO_BACK && !(rec->situation & FAULT_AT_BACK_TO_BACK)) {
+            printf("FAIL %s fault %s: placed back to back, not flagged so\n", name, fault_name(rec->kind));
+            failures++;
+        }
+        if (((rec->situation & FAULT_AT_WITH_OTHER) != 0) != partner ||
+            (place == FAULT_PLACE_WITH_OTHER && !partner)) {
+            printf("FAIL %s fault %s: pairing flag %d, partner %d\n", name, fault_name(rec->kind),
+                   (rec->situation & FAULT_AT_WITH_OTHER) != 0, partner);
+            failures++;
+        }
+        if (place != FAULT_PLACE_ANY)
+            fired_places[place]++;
     }
+    return failures;
 }
 
 int main(int argc, char **argv)
@@ -437,6 +548,7 @@ int main(int argc, char **argv)
     static const uint64_t fault_starts[] = { 10, 150, 700 };
     int failures = 0, runs = 0;
     int fired[FAULT_KIND_COUNT] = { 0 }, fault_runs[FAULT_KIND_COUNT] = { 0 };
+    int fired_places[3] = { 0 }, untracked_faults = 0;
     char name[512];
 
     if (argc < 2) {
@@ -559,6 +671,102 @@ int main(int argc, char **argv)
                             }
                         }
                     }
+
+        /* Several passes: architecturally each one is the program again. */
+        for (int stages = 2; stages <= 3; stages++) {
+            core_config_t cfg;
+            run_spec_t spec;
+            memset(&cfg, 0, sizeof cfg);
+            memset(&spec, 0, sizeof spec);
+            cfg.xlen = xlen;
+            cfg.stages = stages;
+            cfg.bypass = stages == 2 ? 0 : 2;
+            cfg.redirect_lat = stages == 2 ? 2 : 3;
+            cfg.sb_size = stages == 2 ? 1 : 4;
+            cfg.epoch_w = 1;
+            cfg.mem_lat_max = 3;
+            cfg.seed = 5u + (unsigned)stages;
+            spec.passes = PASSES;
+            runs++;
+            run_spec(path, &cfg, &spec, &result);
+            describe(name, sizeof name, path, &cfg);
+            if (!result.ok) {
+                printf("FAIL %s %d passes: %s\n", name, PASSES, result.why);
+                failures++;
+            } else if (memcmp(base.regs, result.regs, sizeof result.regs) != 0 ||
+                       result.retired != PASSES * base.retired) {
+                printf("FAIL %s %d passes: state or retire count differs from one pass\n", name, PASSES);
+                failures++;
+            }
+        }
+
+        /* Placed faults at EPOCH_W 1 over two passes: back to back after two redirects, a pair
+           in one cycle, and faults behind an overfill (in the untracked mode). */
+        for (int k = FAULT_NONE + 1; k < FAULT_KIND_COUNT; k++)
+            for (int stages = 2; stages <= 3; stages++)
+                for (int variant = 0; variant < 3; variant++) {
+                    core_config_t cfg;
+                    run_spec_t spec;
+                    fault_kind_t partner = (fault_kind_t)(1 + (k + 4 + variant) % (FAULT_KIND_COUNT - 1));
+                    memset(&cfg, 0, sizeof cfg);
+                    memset(&spec, 0, sizeof spec);
+                    cfg.xlen = xlen;
+                    cfg.stages = stages;
+                    cfg.bypass = variant;
+                    cfg.redirect_lat = 1 + (k + variant) % 3;
+                    cfg.sb_size = stages == 2 ? 1 : 2 + variant;
+                    cfg.epoch_w = 1;
+                    cfg.mem_lat_max = 3;
+                    cfg.seed = 301u + (unsigned)(k * 7 + variant);
+                    spec.passes = 2;
+                    if (variant == 0) {
+                        spec.count = 1;
+                        spec.kind[0] = (fault_kind_t)k;
+                        spec.not_before[0] = 5;
+                        spec.place[0] = FAULT_PLACE_BACK_TO_BACK;
+                    } else if (variant == 1) {
+                        if (expected_class(partner) == expected_class((fault_kind_t)k))
+                            partner = FAULT_SPURIOUS_WB;
+                        spec.count = 2;
+                        spec.kind[0] = (fault_kind_t)k;
+                        spec.kind[1] = partner;
+                        spec.not_before[0] = spec.not_before[1] = 20;
+                        spec.place[1] = FAULT_PLACE_WITH_OTHER;
+                    } else {
+                        if (stages == 2 || k == FAULT_SB_OVERFILL)
+                            continue;
+                        spec.count = 2;
+                        spec.kind[0] = FAULT_SB_OVERFILL;
+                        spec.kind[1] = (fault_kind_t)k;
+                        spec.not_before[0] = 20;
+                        spec.not_before[1] = 21;
+                    }
+                    runs++;
+                    run_spec(path, &cfg, &spec, &result);
+                    describe(name, sizeof name, path, &cfg);
+                    if (!result.ok) {
+                        printf("FAIL %s placed fault %s (variant %d): %s\n", name, fault_name((fault_kind_t)k),
+                               variant, result.why);
+                        failures++;
+                        continue;
+                    }
+                    if (memcmp(base.regs, result.regs, sizeof result.regs) != 0) {
+                        printf("FAIL %s placed fault %s: architectural state changed\n", name,
+                               fault_name((fault_kind_t)k));
+                        failures++;
+                    }
+                    failures += check_records(name, &spec, fired_places);
+                    for (int i = 0; i < core_fault_count(); i++)
+                        untracked_faults += (core_fault(i)->situation & FAULT_AT_UNTRACKED_INSTR) != 0 &&
+                                            core_fault(i)->kind != FAULT_SB_OVERFILL;
+                }
+    }
+    printf("placed faults fired: %d back to back, %d paired; %d on untracked instructions\n",
+           fired_places[FAULT_PLACE_BACK_TO_BACK], fired_places[FAULT_PLACE_WITH_OTHER], untracked_faults);
+    if (fired_places[FAULT_PLACE_BACK_TO_BACK] == 0 || fired_places[FAULT_PLACE_WITH_OTHER] == 0 ||
+        untracked_faults == 0) {
+        printf("FAIL a fault place never fired\n");
+        failures++;
     }
     for (int k = FAULT_NONE + 1; k < FAULT_KIND_COUNT; k++) {
         printf("fault %-18s fired in %4d of %4d runs\n", fault_name((fault_kind_t)k), fired[k], fault_runs[k]);
