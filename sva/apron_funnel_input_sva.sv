@@ -1,0 +1,144 @@
+// Bound checker for apron_funnel_input: the s_axis handshake, the tready rule (0 in reset),
+// FIFO order and capacity against a shadow queue, q_final, the enable gate, the check and
+// the counters.
+module apron_funnel_input_sva #(
+    parameter integer TDATA_WIDTH = 128,
+    parameter integer IN_DEPTH    = 4
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   s_axis_tvalid,
+    input wire                   s_axis_tready,
+    input wire [TDATA_WIDTH-1:0] s_axis_tdata,
+    input wire                   s_axis_tlast,
+    input wire                   enable,
+    input wire                   counter_clear,
+    input wire                   q_valid,
+    input wire [TDATA_WIDTH-1:0] q_data,
+    input wire                   q_last,
+    input wire                   q_final,
+    input wire                   q_pop,
+    input wire                   in_session,
+    input wire                   err_type,
+    input wire                   err_first,
+    input wire                   err_end_no_last,
+    input wire [           31:0] passed_count,
+    input wire [           31:0] discarded_count,
+    input wire [           31:0] stall_count,
+    input wire [           31:0] malformed_count
+);
+
+  wire write = s_axis_tvalid && s_axis_tready && enable;
+  wire discard = s_axis_tvalid && s_axis_tready && !enable;
+  wire any_err = err_type || err_first || err_end_no_last;
+
+  // AXI4-Stream rules of the source: tvalid held until the handshake, payload stable.
+  a_s_tvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready |=>
+      s_axis_tvalid)
+  else $error("funnel_input: s_axis_tvalid dropped before the handshake");
+
+  a_s_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready |=> $stable(
+      s_axis_tdata
+  ) && $stable(
+      s_axis_tlast
+  ))
+  else $error("funnel_input: s_axis payload changed while stalled");
+
+  a_disabled_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !enable |-> s_axis_tready)
+  else $error("funnel_input: a disabled input holds tready low");
+
+  // In every reset cycle, the first included: a record taken then would be cleared.
+  a_reset_not_ready :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
+  else $error("funnel_input: s_axis_tready high with rst_n low");
+
+  a_pop_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) q_pop |-> q_valid)
+  else $error("funnel_input: q_pop without q_valid");
+
+  a_err_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {err_type, err_first, err_end_no_last}
+  ))
+  else $error("funnel_input: more than one check kind in a cycle");
+
+  a_err_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) any_err |-> write)
+  else $error("funnel_input: a check error without a record taken while enabled");
+
+  // Shadow FIFO: every record written comes out once, in order, with its tlast.
+  logic [TDATA_WIDTH:0] shadow[$];
+  bit defined = 1'b0;
+  logic [31:0] exp_passed, exp_discarded, exp_stalled, exp_malformed;
+
+  function automatic logic [31:0] count_next(logic [31:0] value, bit event_now, bit clear);
+    if (clear) return 32'(event_now);
+    if (!event_now) return value;
+    return (value == 32'hFFFF_FFFF) ? value : value + 32'd1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow.delete();
+      defined <= 1'b1;
+      exp_passed <= 0;
+      exp_discarded <= 0;
+      exp_stalled <= 0;
+      exp_malformed <= 0;
+    end else if (defined) begin
+      a_level :
+      assert (shadow.size() <= IN_DEPTH)
+      else $error("funnel_input: more than IN_DEPTH records queued");
+      a_queued :
+      assert (q_valid == (shadow.size() > 0))
+      else $error("funnel_input: q_valid %0b with %0d records queued", q_valid, shadow.size());
+      a_ready_rule :
+      assert (s_axis_tready == (!enable || shadow.size() < IN_DEPTH))
+      else
+        $error(
+            "funnel_input: s_axis_tready %0b with %0d records queued", s_axis_tready, shadow.size()
+        );
+      a_final :
+      assert (q_final == (shadow.size() == 1 && !write))
+      else
+        $error(
+            "funnel_input: q_final %0b with %0d queued, write %0b", q_final, shadow.size(), write
+        );
+      if (shadow.size() > 0) begin
+        a_head :
+        assert ({q_last, q_data} == shadow[0])
+        else $error("funnel_input: head record %h expected %h", {q_last, q_data}, shadow[0]);
+      end
+      a_passed :
+      assert (passed_count == exp_passed)
+      else $error("funnel_input: PASSED %0d expected %0d", passed_count, exp_passed);
+      a_discarded :
+      assert (discarded_count == exp_discarded)
+      else $error("funnel_input: DISCARDED %0d expected %0d", discarded_count, exp_discarded);
+      a_stalled :
+      assert (stall_count == exp_stalled)
+      else $error("funnel_input: STALLED %0d expected %0d", stall_count, exp_stalled);
+      a_malformed :
+      assert (malformed_count == exp_malformed)
+      else $error("funnel_input: MALFORMED %0d expected %0d", malformed_count, exp_malformed);
+      if (q_pop && shadow.size() > 0) void'(shadow.pop_front());
+      if (write) shadow.push_back({s_axis_tlast, s_axis_tdata});
+      exp_passed <= count_next(passed_count, write, counter_clear);
+      exp_discarded <= count_next(discarded_count, discard, counter_clear);
+      exp_stalled <= count_next(stall_count, s_axis_tvalid && !s_axis_tready, counter_clear);
+      exp_malformed <= count_next(malformed_count, any_err, counter_clear);
+    end
+  end
+
+  c_full_and_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) !s_axis_tready && q_pop);
+
+endmodule
+
+bind apron_funnel_input apron_funnel_input_sva #(
+    .TDATA_WIDTH(TDATA_WIDTH),
+    .IN_DEPTH(IN_DEPTH)
+) u_funnel_input_sva (.*);

@@ -1,0 +1,8 @@
+rtl/apron_funnel_arbiter.v
+sva/apron_funnel_arbiter_sva.sv
+tests/funnel/funnel_ref_pkg.sv
+tests/unit/funnel_arbiter/tb_funnel_arbiter.sv
+--top-module tb_funnel_arbiter
+-Irtl
+-GNUM_SOURCES=4
+-GTDATA_WIDTH=256
