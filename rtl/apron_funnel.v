@@ -62,9 +62,13 @@ module apron_funnel #(
   localparam integer COUNT_W = `APRON_FUNNEL_COUNT_W;
   localparam integer SLICE_W = TDATA_WIDTH + TID_W;
 
-  localparam [31:0] PARAM_WORD = {
-    18'd0, IN_DEPTH[5:0], 3'd0, (TDATA_WIDTH == 256) ? 1'b1 : 1'b0, NUM_SOURCES[3:0]
-  };
+  // The parameter word of PARAM; bits not named are zero.
+  localparam [31:0] PARAM_SOURCES = NUM_SOURCES;
+  localparam [31:0] PARAM_TDATA256 = (TDATA_WIDTH == 256) ? 32'd1 : 32'd0;
+  localparam [31:0] PARAM_DEPTH = IN_DEPTH;
+  localparam [31:0] PARAM_WORD = (PARAM_SOURCES << `APRON_FUNNEL_PARAM_SOURCES_LSB)
+                               | (PARAM_TDATA256 << `APRON_FUNNEL_PARAM_TDATA256)
+                               | (PARAM_DEPTH << `APRON_FUNNEL_PARAM_DEPTH_LSB);
 
   // ---------------------------------------------------------------- timebase
   apron_funnel_timebase u_timebase (

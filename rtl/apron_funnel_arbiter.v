@@ -152,7 +152,7 @@ module apron_funnel_arbiter #(
       out_data = cur_data;
     end else begin
       out_data = {TDATA_WIDTH{1'b0}};
-      out_data[`APRON_FUNNEL_TYPE_W-1:0] = `APRON_FUNNEL_REC_SOURCE;
+      out_data[`APRON_HDR_TYPE_LSB+:`APRON_FUNNEL_TYPE_W] = `APRON_REC_SOURCE;
       out_data[`APRON_FUNNEL_SRC_INDEX_LSB+:TID_W] = source_index;
       out_data[`APRON_FUNNEL_SRC_CLOSE] = (beat_kind == BEAT_CLOSE);
       out_data[`APRON_FUNNEL_SRC_TIME_LSB+:64] = ts_value;

@@ -1,5 +1,6 @@
 // apron_funnel definitions: SOURCE record fields, register offsets, fields and reset values.
-// The values are those of doc/funnel.rst; the shared AXI definitions come from apron_defs.vh.
+// The values are those of doc/funnel.rst; the record types and the shared AXI definitions
+// come from apron_defs.vh.
 `ifndef APRON_FUNNEL_DEFS_VH
 `define APRON_FUNNEL_DEFS_VH
 
@@ -8,11 +9,8 @@
 `define APRON_FUNNEL_COUNT_W         32
 `define APRON_FUNNEL_HOLD_W          16
 
-// Record types as seen on an input (the monitor's record table) and the SOURCE record
+// Record type field width (the types are the monitor's APRON_REC_*) and SOURCE record fields
 `define APRON_FUNNEL_TYPE_W          4
-`define APRON_FUNNEL_REC_START       4'd1
-`define APRON_FUNNEL_REC_END         4'd7
-`define APRON_FUNNEL_REC_SOURCE      4'd8
 `define APRON_FUNNEL_SRC_INDEX_LSB   4
 `define APRON_FUNNEL_SRC_CLOSE       8
 `define APRON_FUNNEL_SRC_TIME_LSB    64
@@ -41,8 +39,14 @@
 `define APRON_FUNNEL_VERSION_VALUE   32'h00010000
 `define APRON_FUNNEL_HOLD_RESET      16'd16
 
+// PARAM word fields
+`define APRON_FUNNEL_PARAM_SOURCES_LSB   0
+`define APRON_FUNNEL_PARAM_TDATA256      4
+`define APRON_FUNNEL_PARAM_DEPTH_LSB     8
+
 // Register fields
 `define APRON_FUNNEL_CTRL_CLEAR_COUNTERS 8
+`define APRON_FUNNEL_STATUS_SOURCE_LSB   0
 `define APRON_FUNNEL_STATUS_RUN_OPEN     3
 `define APRON_FUNNEL_STATUS_SESSION_LSB  8
 `define APRON_FUNNEL_STATUS_QUEUED_LSB   16

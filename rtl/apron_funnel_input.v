@@ -35,8 +35,7 @@ module apron_funnel_input #(
   localparam integer LAST_INDEX = IN_DEPTH - 1;
   localparam [ADDR_W-1:0] LAST_ADDR = LAST_INDEX[ADDR_W-1:0];
   localparam [ADDR_W-1:0] ADDR_ZERO = {ADDR_W{1'b0}};
-  localparam integer ONE_INDEX = 1;
-  localparam [ADDR_W-1:0] ADDR_ONE = ONE_INDEX[ADDR_W-1:0];
+  localparam [ADDR_W-1:0] ADDR_ONE = 1;
   localparam [5:0] LEVEL_ZERO = 6'd0;
   localparam [5:0] LEVEL_ONE = 6'd1;
   localparam [5:0] LEVEL_FULL = IN_DEPTH[5:0];
@@ -110,10 +109,10 @@ module apron_funnel_input #(
   wire                            is_start;
   wire                            is_end;
 
-  assign rec_type = s_axis_tdata[`APRON_FUNNEL_TYPE_W-1:0];
-  assign type_known = (rec_type >= `APRON_FUNNEL_REC_START) && (rec_type <= `APRON_FUNNEL_REC_END);
-  assign is_start = (rec_type == `APRON_FUNNEL_REC_START);
-  assign is_end = (rec_type == `APRON_FUNNEL_REC_END);
+  assign rec_type = s_axis_tdata[`APRON_HDR_TYPE_LSB+:`APRON_FUNNEL_TYPE_W];
+  assign type_known = (rec_type >= `APRON_REC_START) && (rec_type <= `APRON_REC_END);
+  assign is_start = (rec_type == `APRON_REC_START);
+  assign is_end = (rec_type == `APRON_REC_END);
 
   // One kind at most per record, in the order of the check table.
   assign err_type = push && !type_known;

@@ -152,7 +152,8 @@ module apron_funnel_regs #(
                   | (reg_wr_data[NUM_SOURCES-1:0] & byte_mask[NUM_SOURCES-1:0]);
     end
     if (wr_hold) begin
-      hold_next = (hold_reg & ~byte_mask[HOLD_W-1:0]) | (reg_wr_data[HOLD_W-1:0] & byte_mask[HOLD_W-1:0]);
+      hold_next = (hold_reg & ~byte_mask[HOLD_W-1:0])
+                | (reg_wr_data[HOLD_W-1:0] & byte_mask[HOLD_W-1:0]);
     end
     if (wr_irq_enable && reg_wr_strb[0]) begin
       irq_enable_next = reg_wr_data[`APRON_FUNNEL_IRQ_MALFORMED];
@@ -208,11 +209,22 @@ module apron_funnel_regs #(
     end
   endgenerate
 
-  wire [31:0] status_word;
-  wire [31:0] sticky_word;
+  reg [31:0] status_word;
+  reg [31:0] sticky_word;
 
-  assign status_word = {8'd0, queued_word, session_word, 4'd0, run_open, run_source};
-  assign sticky_word = {8'd0, sticky_end_word, sticky_first_word, sticky_type_word};
+  // Bits not named by a field read 0.
+  always @* begin
+    status_word = 32'd0;
+    status_word[`APRON_FUNNEL_STATUS_SOURCE_LSB+:`APRON_FUNNEL_TID_W] = run_source;
+    status_word[`APRON_FUNNEL_STATUS_RUN_OPEN] = run_open;
+    status_word[`APRON_FUNNEL_STATUS_SESSION_LSB+:MAX_SOURCES] = session_word;
+    status_word[`APRON_FUNNEL_STATUS_QUEUED_LSB+:MAX_SOURCES] = queued_word;
+
+    sticky_word = 32'd0;
+    sticky_word[`APRON_FUNNEL_STICKY_TYPE_LSB+:MAX_SOURCES] = sticky_type_word;
+    sticky_word[`APRON_FUNNEL_STICKY_FIRST_LSB+:MAX_SOURCES] = sticky_first_word;
+    sticky_word[`APRON_FUNNEL_STICKY_END_LSB+:MAX_SOURCES] = sticky_end_word;
+  end
 
   // Per-input block: the input index and the counter within it come from the address.
   wire                                    rd_in_inputs;
