@@ -30,8 +30,17 @@ module apron_funnel_arbiter_sva #(
 
   wire emit = out_valid && out_ready;
   wire is_source = out_data[3:0] == RecSource;
+  // The run's input as an index of N-bit vectors: run_source is 3 bits at every N, so the
+  // index keeps the low bits and each per-input bit reads 0 for a source outside 0 to N-1.
+  localparam integer IndexW = (N > 1) ? $clog2(N) : 1;
+  wire run_in_range = int'(run_source) < N;
+  wire [IndexW-1:0] run_index = run_source[IndexW-1:0];
   wire [W-1:0] run_head = q_data[run_source*W+:W];
-  wire run_queued = q_valid[run_source];
+  wire run_queued = run_in_range && q_valid[run_index];
+  wire run_popped = run_in_range && q_pop[run_index];
+  wire run_final = run_in_range && q_final[run_index];
+  wire run_tlast = run_in_range && q_last[run_index];
+  wire run_enabled = run_in_range && enable[run_index];
   wire [N-1:0] other_mask = ~(N'(1) << run_source);
   wire others = |(q_valid & other_mask);
   // the SOURCE record's fixed fields: [63:9] zero, above TIME zero
@@ -90,7 +99,7 @@ module apron_funnel_arbiter_sva #(
 
   a_record_popped :
   assert property (@(posedge clk) disable iff (!rst_n) emit && run_open && run_queued |->
-      q_pop[run_source])
+      run_popped)
   else $error("funnel_arbiter: a record emitted without its pop");
 
   a_ends_on_last :
@@ -115,29 +124,29 @@ module apron_funnel_arbiter_sva #(
   // tlast on a record only where another input waits, or the disabled input's last record
   a_last_reason :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && run_open && run_queued &&
-      out_last |-> others || (q_final[run_source] && !enable[run_source]))
+      out_last |-> others || (run_final && !run_enabled))
   else $error("funnel_arbiter: a run ended with no other input waiting");
 
   a_disabled_final_ends :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && run_open && run_queued &&
-      q_final[run_source] && !enable[run_source] |-> out_last)
+      run_final && !run_enabled |-> out_last)
   else $error("funnel_arbiter: the last record of a disabled input did not end the run");
 
   a_source_tlast_ends :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && run_open && run_queued &&
-      others && (q_last[run_source] || q_final[run_source]) |-> out_last)
+      others && (run_tlast || run_final) |-> out_last)
   else
     $error("funnel_arbiter: a waiting input, and the run did not end at tlast or its last record");
 
   // a disabled input is never waited for; nor is the run's input while another waits
   a_never_waits :
   assert property (@(posedge clk) disable iff (!rst_n) run_open && !run_queued &&
-      (!enable[run_source] || others) |-> out_valid)
+      (!run_enabled || others) |-> out_valid)
   else $error("funnel_arbiter: an open run waits on an empty input while it must close");
 
   a_no_close_early :
   assert property (@(posedge clk) disable iff (!rst_n) run_open && !run_queued &&
-      enable[run_source] && !others |-> !out_valid)
+      run_enabled && !others |-> !out_valid)
   else $error("funnel_arbiter: a run closed while nothing else waits");
 
   // round-robin: the winner is the first queued input after the last run's source
@@ -146,7 +155,7 @@ module apron_funnel_arbiter_sva #(
     begin
       winner = -1;
       for (k = N; k >= 1; k = k - 1) begin
-        i = (last + k) % N;
+        i = (int'(last) + k) % N;
         if (queued[i]) winner = i;
       end
     end
@@ -174,7 +183,7 @@ module apron_funnel_arbiter_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) emit && run_open && !run_queued);
   c_hold_end :
   cover property (@(posedge clk) disable iff (!rst_n) emit && run_open && run_queued &&
-      out_last && !q_last[run_source] && !q_final[run_source]);
+      out_last && !run_tlast && !run_final);
 
 endmodule
 

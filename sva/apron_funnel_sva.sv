@@ -104,7 +104,7 @@ module apron_funnel_sva #(
       last_ts <= ts_value;
       if (m_axis_tvalid && m_axis_tready) begin
         a_tid_range :
-        assert (m_axis_tid < N)
+        assert (int'(m_axis_tid) < N)
         else $error("funnel: tid %0d", m_axis_tid);
         if (!in_run) begin
           a_opens_with_source :
