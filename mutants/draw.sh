@@ -1,8 +1,11 @@
 #!/usr/bin/env bash
 # Draws the mutant lines of mutants/mutants.tsv: one shuf, on a fixed seed, over the candidate
-# statement lines of the units, then the first 15 control and the first 15 data lines in
-# shuffled order. Prints file, line, kind and the line's text. Run from the repository root.
+# statement lines of the monitor's units, then the first 15 control and the first 15 data lines in
+# shuffled order. Prints file, line, kind and the line's text; with --all, every candidate in
+# shuffled order (the order a re-draw walks). Run from the repository root.
 set -euo pipefail
+all=0
+if [ "${1:-}" = --all ]; then all=1; shift; fi
 seed=${1:-apron-trace-mutants-1}
 
 # A candidate carries logic on one line: an if condition, or a whole assignment whose right
@@ -10,8 +13,9 @@ seed=${1:-apron-trace-mutants-1}
 # renames (a bare name on the right). Kind: control for conditions, one-bit signals and
 # state, valid, flag, counter, pointer, class and mask vectors; data for the rest.
 candidates() {
+  # The monitor's units only: not the top, nor the trace funnel and watch companion blocks.
   for file in rtl/apron_*.v; do
-    [ "$file" = rtl/apron_trace.v ] && continue
+    case $file in rtl/apron_trace.v | rtl/apron_funnel*.v | rtl/apron_watch*.v) continue ;; esac
     awk -v file="$file" '
       { sub(/\r$/, "") }
       match($0, /^[ \t]*(input|output)?[ \t]*(reg|wire)[ \t]+(\[[^]]*\])?[ \t]*[A-Za-z_][A-Za-z0-9_]*/) {
@@ -46,4 +50,5 @@ candidates() {
 random_bytes() { openssl enc -aes-256-ctr -md sha256 -pass pass:"$seed" -nosalt < /dev/zero 2> /dev/null; }
 
 candidates | shuf --random-source=<(random_bytes) \
-  | awk -F'\t' '$3 == "control" && c < 15 { c++; print } $3 == "data" && d < 15 { d++; print }'
+  | awk -F'\t' -v all="$all" 'all { print; next }
+      $3 == "control" && c < 15 { c++; print } $3 == "data" && d < 15 { d++; print }'

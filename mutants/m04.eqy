@@ -1,11 +1,12 @@
 # Equivalence of mutant m04 (redirect target register zeroed vs loaded while inactive) with
-# the RTL: run from the repository root after `make mutants` has made build/mutants/m04/.
+# the RTL, at the unit. `make mutants` runs it where gold/ is the tree and gate/ the mutant's
+# copy (mutants/mutants.mk).
 [gold]
-read_verilog -Irtl rtl/apron_redirect_check.v
+read_verilog -Igold/rtl gold/rtl/apron_redirect_check.v
 prep -top apron_redirect_check
 
 [gate]
-read_verilog -Ibuild/mutants/m04/rtl build/mutants/m04/rtl/apron_redirect_check.v
+read_verilog -Igate/rtl gate/rtl/apron_redirect_check.v
 prep -top apron_redirect_check
 
 [match *]

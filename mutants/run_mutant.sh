@@ -10,7 +10,12 @@ copy=$out/$id verdict=$out/$id.verdict
 say() { printf '%s\t%s\t%s:%s\t%s\t%s\t%s\n' "$id" "$kind" "$file" "$line" "$test" "$1" "$2" > "$verdict"; }
 
 [ -n "$row" ] || { mkdir -p "$out"; say INVALID "no such mutant"; exit 1; }
-rm -rf "$copy" && mkdir -p "$copy" && cp -r rtl sva tests formal mutants coverage Makefile "$copy"/
+# The whole tree but the build folders, so that every fragment the Makefile includes is there.
+top=${out%%/*}
+rm -rf "$copy" && mkdir -p "$copy"
+for item in *; do
+  case $item in build | "$top") ;; *) cp -r "$item" "$copy"/ ;; esac
+done
 # The old text must sit exactly once on its line; anything else means the table is stale.
 if ! awk -v n="$line" -v old="$old" -v new="$new" '
     NR == n { at = index($0, old); rest = substr($0, at + length(old))
