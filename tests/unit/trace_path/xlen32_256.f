@@ -7,6 +7,9 @@ sva/apron_timebase_sva.sv
 sva/apron_packer_sva.sv
 sva/apron_sync_fifo_sva.sv
 sva/apron_axis_master_sva.sv
+sva/apron_packer_props_sva.sv
+sva/apron_sync_fifo_props_sva.sv
+sva/apron_axis_master_props_sva.sv
 tests/unit/trace_path/tb_trace_path.sv
 --top-module tb_trace_path
 -GXLEN=32
