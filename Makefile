@@ -15,11 +15,15 @@ VFLAGS    := --binary --timing --assert --x-assign unique --x-initial unique -Wn
 # Unit testbenches compile to large C++ functions; unoptimised they build several times
 # faster and still run in seconds.
 UNIT_VFLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+# Unit and top-level test builds carry line, branch and cover-point coverage of rtl/ and sva/ (the
+# testbenches none: coverage/testbench.vlt), and each run writes its coverage file next to its
+# result, for `make coverage` to merge (coverage/coverage.mk).
+COV_VFLAGS := --coverage-line --coverage-user coverage/testbench.vlt
 RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+1
 
 RTL_FILES := $(sort $(wildcard rtl/*.v))
 SVA_FILES := $(sort $(wildcard sva/*.sv))
-TB_FILES  := $(sort $(wildcard tests/tb/*.sv tests/unit/*/*.sv))
+TB_FILES  := $(sort $(wildcard tests/tb/*.sv tests/unit/*/*.sv tests/funnel/*.sv tests/watch/*.sv))
 TEST_RESULTS :=
 
 .PHONY: all lint elab test clean
@@ -31,6 +35,10 @@ include tests/model/selftest/selftest.mk
 include tests/tb/tb.mk
 include formal/formal.mk
 include mutants/mutants.mk
+include flow/flow.mk
+include tests/iss/iss.mk
+include tests/funnel/funnel.mk
+include tests/watch/watch.mk
 include coverage/coverage.mk
 
 # The core model's own self-test (every program, both pipelines, every fault kind).
@@ -53,9 +61,11 @@ test-unit: $(UNIT_RESULTS)
 $(RESULTS)/unit/%.result: tests/unit/%.f $(RTL_FILES) $(SVA_FILES) $(wildcard tests/unit/*/*)
 	@mkdir -p $(dir $@) $(dir $(LOGS)/unit/$*) $(BUILD)/unit/$*
 	@log=$(LOGS)/unit/$*.log; obj=$(BUILD)/unit/$*; plus="$$(cat tests/unit/$*.plusargs 2>/dev/null)"; \
-	if ! $(VERILATOR) $(VFLAGS) $(UNIT_VFLAGS) -f $< -Mdir $$obj -o Vtb > $$log 2>&1; then \
+	dat=$(@:.result=.dat); rm -f $$dat; \
+	if ! $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(UNIT_VFLAGS) -f $< -Mdir $$obj -o Vtb > $$log 2>&1; then \
 	  echo "FAIL build error" > $@; \
-	elif timeout $(TEST_TIMEOUT) $$obj/Vtb $(RUNFLAGS) $$plus >> $$log 2>&1 && grep -q "TEST PASSED" $$log; then \
+	elif timeout $(TEST_TIMEOUT) $$obj/Vtb $(RUNFLAGS) $$plus +verilator+coverage+file+$$dat >> $$log 2>&1 \
+	     && grep -q "TEST PASSED" $$log; then \
 	  echo PASS > $@; \
 	else \
 	  echo "FAIL run (exit, time-out or no TEST PASSED)" > $@; \
@@ -74,30 +84,70 @@ test: $(TEST_RESULTS)
 	    known=$$((known+1)); echo "known failure: $$name (see tests/known_failures.txt)"; \
 	  else fail=$$((fail+1)); echo "FAILED: $$name ($$(cat $$result 2>/dev/null)) log: $(LOGS)/$$name.log"; fi; \
 	done; \
+	[ ! -f $(LOGS)/tb/detection_table.log ] || cat $(LOGS)/tb/detection_table.log; \
 	[ $$((pass+fail+known)) -gt 0 ] || { echo "no test was found"; fail=1; }; \
 	echo "$$known known failures (listed in tests/known_failures.txt and README.md)"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
-# ------------------------------------------------------------------ lint
+# ------------------------------------------------------------------ lint and elaboration
+# Every block (the monitor and each companion) has its top, its file list rtl/<top>.f and its
+# configurations: parameters as -GNAME=VALUE, commas between the parameters of one. lint and
+# elab take each configuration; each illegal one must fail to elaborate on the missing module
+# apron_illegal_parameter_combination.
+BLOCKS := trace funnel watch
+trace_TOP     := apron_trace
+trace_CONFIGS := -GXLEN=32 -GSB_SIZE=1,-GFIFO_DEPTH=4 \
+  -GXLEN=64,-GSB_SIZE=8,-GFIFO_DEPTH=32,-GTDATA_WIDTH=256 -GEXT_TIMEBASE=1 \
+  -GXLEN=64,-GNREGS=32,-GSB_SIZE=8,-GEPOCH_W=4,-GBYPASS=2,-GREDIRECT_LAT=3,-GTDATA_WIDTH=256,-GFIFO_DEPTH=32,-GEXT_TIMEBASE=1
+trace_ILLEGAL := -GXLEN=64,-GTDATA_WIDTH=128 -GSB_SIZE=9 -GFIFO_DEPTH=3 -GEXT_TIMEBASE=2
+# the funnel: the default, NUM_SOURCES 1 and 8 at both widths, and the IN_DEPTH ends
+funnel_TOP     := apron_funnel
+funnel_CONFIGS := -GNUM_SOURCES=4 -GNUM_SOURCES=1,-GTDATA_WIDTH=128,-GIN_DEPTH=2 \
+  -GNUM_SOURCES=1,-GTDATA_WIDTH=256,-GIN_DEPTH=32 -GNUM_SOURCES=8,-GTDATA_WIDTH=128,-GIN_DEPTH=2 \
+  -GNUM_SOURCES=8,-GTDATA_WIDTH=256,-GIN_DEPTH=32
+funnel_ILLEGAL := -GNUM_SOURCES=9 -GNUM_SOURCES=0 -GTDATA_WIDTH=64 -GIN_DEPTH=1 -GIN_DEPTH=33
+# the watch unit: the default and every corner of XLEN, NUM_CMP and INFLIGHT_MAX, with
+# EXT_TIMEBASE 0 and 1 at each XLEN
+watch_TOP     := apron_watch
+watch_CONFIGS := -GNUM_CMP=4 \
+  -GXLEN=32,-GNUM_CMP=1,-GINFLIGHT_MAX=1,-GEXT_TIMEBASE=0 -GXLEN=32,-GNUM_CMP=1,-GINFLIGHT_MAX=8,-GEXT_TIMEBASE=1 \
+  -GXLEN=32,-GNUM_CMP=8,-GINFLIGHT_MAX=1,-GEXT_TIMEBASE=1 -GXLEN=32,-GNUM_CMP=8,-GINFLIGHT_MAX=8,-GEXT_TIMEBASE=0 \
+  -GXLEN=64,-GNUM_CMP=1,-GINFLIGHT_MAX=1,-GEXT_TIMEBASE=1 -GXLEN=64,-GNUM_CMP=1,-GINFLIGHT_MAX=8,-GEXT_TIMEBASE=0 \
+  -GXLEN=64,-GNUM_CMP=8,-GINFLIGHT_MAX=1,-GEXT_TIMEBASE=0 -GXLEN=64,-GNUM_CMP=8,-GINFLIGHT_MAX=8,-GEXT_TIMEBASE=1
+watch_ILLEGAL := -GXLEN=48 -GNUM_CMP=0 -GNUM_CMP=9 -GINFLIGHT_MAX=0 -GINFLIGHT_MAX=9 -GEXT_TIMEBASE=2
+block_files = $(shell grep -E '^rtl/.*\.v$$' rtl/$($(1)_TOP).f)
+
+# Testbench tops that are not unit tests (those come from their .f files): top, then sources,
+# separated by commas.
+comma := ,
+empty :=
+space := $(empty) $(empty)
+LINT_TBS := tb_top,$(subst $(space),$(comma),$(wildcard tests/tb/*.sv)) \
+  tb_funnel,$(subst $(space),$(comma),$(FUNNEL_TB_SV)) tb_funnel_system,$(FUNNEL_DIR)/tb_funnel_system.sv \
+  tb_watch,$(WATCH_DIR)/tb_watch.sv tb_watch_system,$(WATCH_DIR)/tb_watch_system.sv
+
 lint:
 	@set -e; \
-	echo "lint: verilator -Wall on the RTL"; \
-	$(VERILATOR) --lint-only -Wall -Irtl $(RTL_FILES) --top-module apron_trace; \
-	echo "lint: verilator on the RTL with the bound checkers"; \
-	$(VERILATOR) --lint-only --timing -Irtl -Isva $(RTL_FILES) $(SVA_FILES) --top-module apron_trace; \
-	echo "lint: slang on the RTL and the bound checkers"; \
-	$(SLANG) -q --timescale 1ns/1ps -Irtl --top apron_trace $(RTL_FILES) $(SVA_FILES); \
+	$(foreach block,$(BLOCKS),for config in $($(block)_CONFIGS); do \
+	  params="$${config//,/ }"; \
+	  echo "lint: $($(block)_TOP) $$params: verilator -Wall and slang, alone and with the bound checkers"; \
+	  $(VERILATOR) --lint-only -Wall -Irtl $(call block_files,$(block)) --top-module $($(block)_TOP) $$params; \
+	  $(SLANG) -q --timescale 1ns/1ps -Irtl --top $($(block)_TOP) $$params $(call block_files,$(block)); \
+	  $(VERILATOR) --lint-only --timing -Irtl -Isva $(RTL_FILES) $(SVA_FILES) --top-module $($(block)_TOP) $$params; \
+	  $(SLANG) -q --timescale 1ns/1ps -Irtl -Isva --top $($(block)_TOP) $$params $(RTL_FILES) $(SVA_FILES); \
+	done;) \
 	echo "lint: slang on every testbench"; \
 	for cmdfile in $(UNIT_F); do \
 	  srcs=$$(grep -E '^[^-+#].*\.s?v$$' $$cmdfile | tr '\n' ' '); \
 	  top=$$(grep -oE -- '--top-module +[A-Za-z0-9_]+' $$cmdfile | awk '{print $$2}'); \
 	  $(SLANG) -q --timescale 1ns/1ps -Irtl -Isva --top $$top $$srcs || { echo "slang failed on $$cmdfile"; exit 1; }; \
 	done; \
-	if [ -f tests/tb/tb_top.sv ]; then \
-	  $(SLANG) -q --timescale 1ns/1ps -Irtl -Isva --top tb_top $(RTL_FILES) $(SVA_FILES) $(wildcard tests/tb/*.sv) \
-	    || { echo "slang failed on tests/tb"; exit 1; }; \
-	fi; \
+	for bench in $(LINT_TBS); do \
+	  top=$${bench%%,*}; srcs="$${bench#*,}"; \
+	  $(SLANG) -q --timescale 1ns/1ps -Irtl -Isva --top $$top $(RTL_FILES) $(SVA_FILES) $${srcs//,/ } \
+	    || { echo "slang failed on $$top"; exit 1; }; \
+	done; \
 	echo "lint: verible format check"; \
 	for source in $(RTL_FILES) $(SVA_FILES) $(TB_FILES); do \
 	  $(VERIBLE) --verify $$source > /dev/null 2>&1 \
@@ -109,30 +159,29 @@ lint:
 format:
 	$(VERIBLE) --inplace $(RTL_FILES) $(SVA_FILES) $(TB_FILES)
 
-# ------------------------------------------------------------------ elaboration
-# Yosys reads the whole design at the default and both corner configurations and fails on a
-# latch, a combinational loop, an undriven or a multiply driven net; an illegal combination
-# must fail to elaborate.
-ELAB_CONFIGS := default small large
-ELAB_default :=
-ELAB_small   := -set XLEN 32 -set SB_SIZE 1 -set FIFO_DEPTH 4
-ELAB_large   := -set XLEN 64 -set SB_SIZE 8 -set FIFO_DEPTH 32 -set TDATA_WIDTH 256
-
+# Yosys reads each block's whole design at each configuration and fails on a latch, a
+# combinational loop, an undriven or a multiply driven net.
 elab:
 	@set -e; mkdir -p $(LOGS)/elab; \
-	for config in $(ELAB_CONFIGS); do \
-	  case $$config in default) params="$(ELAB_default)";; small) params="$(ELAB_small)";; large) params="$(ELAB_large)";; esac; \
-	  echo "elab: $$config $$params"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(LOGS)/elab/$$config.log -p "read_verilog -Irtl $(RTL_FILES); \
-	    chparam $$params apron_trace; hierarchy -check -top apron_trace; proc; flatten; opt_clean; \
+	$(foreach block,$(BLOCKS),for config in $($(block)_CONFIGS); do \
+	  params="$$(echo $$config | sed 's/-G\([A-Z_0-9]*\)=/-set \1 /g' | tr ',' ' ')"; \
+	  log=$(LOGS)/elab/$($(block)_TOP)_$$(echo $$config | tr -c 'A-Za-z0-9\n' '_').log; \
+	  echo "elab: $($(block)_TOP) $$params"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $$log -p "read_verilog -Irtl $(call block_files,$(block)); \
+	    chparam $$params $($(block)_TOP); hierarchy -check -top $($(block)_TOP); proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert; stat" \
-	    || { echo "elab failed for $$config: see $(LOGS)/elab/$$config.log"; exit 1; }; \
+	    || { echo "elab failed: see $$log"; exit 1; }; \
 	done; \
-	echo "elab: an illegal combination (XLEN 64 with TDATA_WIDTH 128) must fail"; \
-	if TMPDIR=/tmp $(YOSYS) -q -l $(LOGS)/elab/illegal.log -p "read_verilog -Irtl $(RTL_FILES); \
-	    chparam -set XLEN 64 -set TDATA_WIDTH 128 apron_trace; hierarchy -check -top apron_trace" > /dev/null 2>&1; then \
-	  echo "elab: the illegal combination elaborated"; exit 1; \
-	fi; \
+	for config in $($(block)_ILLEGAL); do \
+	  params="$$(echo $$config | sed 's/-G\([A-Z_0-9]*\)=/-set \1 /g' | tr ',' ' ')"; \
+	  log=$(LOGS)/elab/$($(block)_TOP)_illegal.log; \
+	  echo "elab: $($(block)_TOP) $$params must fail"; \
+	  if TMPDIR=/tmp $(YOSYS) -q -l $$log -p "read_verilog -Irtl $(call block_files,$(block)); \
+	      chparam $$params $($(block)_TOP); hierarchy -check -top $($(block)_TOP)" > /dev/null 2>&1; then \
+	    echo "elab: the illegal configuration elaborated"; exit 1; \
+	  fi; \
+	  grep -q apron_illegal_parameter_combination $$log || { echo "elab: it failed for another reason: $$log"; exit 1; }; \
+	done;) \
 	echo "elab: clean"
 
 clean:

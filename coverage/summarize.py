@@ -3,8 +3,9 @@
 
 Reads the lcov file written by `verilator_coverage -write-info` (lines) and the merged coverage
 data (branch arms and cover properties), applies the exclusions, prints the report and exits
-non-zero when a figure is below the minimum, a run failed, a cover property is never reached or
-an exclusion does not hold (its point is missing or was reached).
+non-zero when a figure is below the minimum, a run failed, a cover property is never reached, a
+test-plan cover point is absent or unreached, or an exclusion does not hold (its point is
+missing or was reached).
 """
 import argparse
 import collections
@@ -43,6 +44,7 @@ def read_points(path):
     """
     branches = collections.defaultdict(dict)
     covers = collections.OrderedDict()
+    named = collections.OrderedDict()
     with open(path, encoding="utf-8", errors="replace") as data:
         for text in data:
             if not text.startswith("C '"):
@@ -55,10 +57,32 @@ def read_points(path):
             if fields.get("t") == "user" or fields.get("page", "").startswith("v_user"):
                 key = (source, line, arm)
                 covers[key] = covers.get(key, 0) + int(hits)
+                # The point's name: its label with the generate blocks around it inside the
+                # checker instance (the last instance of the hierarchy), e.g. g_bypass0.c_raw_s2.
+                name = fields.get("h", "").split(".")[-1].replace("__DOT__", ".") or arm
+                named[(source, name)] = named.get((source, name), 0) + int(hits)
             elif arm in BRANCH_ARMS:
                 key = (line, int(fields.get("n", 0)), arm)
                 branches[source][key] = max(branches[source].get(key, 0), int(hits))
-    return branches, covers
+    return branches, covers, named
+
+
+def read_cover_points(path, errors):
+    """The test plan's cover points, one a line as FILE NAME (NAME as read_points names it)."""
+    points = []
+    with open(path, encoding="utf-8") as listing:
+        for number, text in enumerate(listing, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split()
+            if len(parts) != 2:
+                errors.append(f"{path}:{number}: not FILE NAME")
+                continue
+            points.append((os.path.normpath(parts[0]), parts[1]))
+    if not points:
+        errors.append(f"{path}: no cover point listed")
+    return points
 
 
 def read_exclusions(path, errors):
@@ -105,6 +129,7 @@ def main():
     parser.add_argument("--info", required=True)
     parser.add_argument("--dat", required=True)
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--cover-points", required=True)
     parser.add_argument("--runs")
     parser.add_argument("--min", type=float, required=True)
     parser.add_argument("rtl", nargs="+")
@@ -112,7 +137,8 @@ def main():
 
     errors = []
     lines = read_lines(args.info)
-    branches, cover_points = read_points(args.dat)
+    branches, cover_points, named_points = read_points(args.dat)
+    plan_points = read_cover_points(args.cover_points, errors)
     exclusions = read_exclusions(args.exclusions, errors)
     rtl = [os.path.normpath(path) for path in args.rtl if path.endswith(".v")]
 
@@ -178,13 +204,41 @@ def main():
             out.append("-" * (width + 34))
         out.append(f"{source:<{width}}  {line_hit:>5}/{line_total:<5}{percent(line_hit, line_total):5.1f}%"
                    f"  {branch_hit:>5}/{branch_total:<5}{percent(branch_hit, branch_total):5.1f}%")
+    # A file without a single point is structural when it has no always block (instances and
+    # continuous assignments only); otherwise no coverage run built it and it was not measured.
     for source in structural:
-        out.append(f"{source}: no line or branch point (instances and continuous assignments only)")
+        if any("always" in text.split("//")[0].split() for text in source_text(source)):
+            out.append(f"{source}: NOT MEASURED: no coverage run builds it (no line or branch point)")
+            errors.append(f"{source} has always blocks but no coverage point: no coverage run builds it")
+        else:
+            out.append(f"{source}: no line or branch point (instances and continuous assignments only)")
     out.append("")
     out.append(f"excluded ({args.exclusions}): {len(excluded_lines)} lines, "
                f"{len(excluded_branches)} branches")
     for source, line, arm, reason, _ in exclusions:
         out.append(f"  {source}:{line}{':' + arm if arm else ''}  {reason}")
+
+    plan_reached = 0
+    plan_missing = []
+    for source, name in plan_points:
+        hits = named_points.get((source, name))
+        if hits is None:
+            plan_missing.append(f"  {source} {name}: absent (no such cover property was built)")
+            errors.append(f"test-plan cover point {name} ({source}) is absent")
+        elif not hits:
+            plan_missing.append(f"  {source} {name}: not reached")
+            errors.append(f"test-plan cover point {name} ({source}) was never reached")
+        else:
+            plan_reached += 1
+    out.append("")
+    out.append(f"test-plan cover points ({args.cover_points}) reached: {plan_reached} of "
+               f"{len(plan_points)}")
+    out += plan_missing
+    for (source, name), hits in named_points.items():
+        if any(source == plan_source for plan_source, _ in plan_points) and \
+                (source, name) not in plan_points:
+            out.append(f"  {source} {name}: a cover property not in the list")
+            errors.append(f"cover property {name} ({source}) is not in {args.cover_points}")
 
     reached = sum(1 for hits in cover_points.values() if hits)
     out.append("")
@@ -212,6 +266,7 @@ def main():
     out += [f"error: {text}" for text in errors]
     out.append(f"coverage: {'FAILED' if errors else 'PASSED'}: lines {line_percent:.1f}%, "
                f"branches {branch_percent:.1f}% (minimum {args.min:g}%), "
+               f"test-plan points {plan_reached} of {len(plan_points)}, "
                f"cover properties {reached} of {len(cover_points)}")
     print("\n".join(out))
     return 1 if errors else 0

@@ -904,3 +904,4 @@ Verification
   predicts every pulse, capture register and record.
 * The top-level testbench (``tests/tb/``) compares the DUT with the reference exactly and
   reports the detection rate against the injection ground truth.
+* The cover points, each one required by ``make coverage``: `the test plan <testplan.rst>`_.

@@ -26,7 +26,8 @@ if ! awk -v n="$line" -v old="$old" -v new="$new" '
 fi
 
 log=$copy/build/logs/$test.log result=$copy/build/results/$test.result
-env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$copy" -s BUILD=build TEST_TIMEOUT="$limit" \
+# A mutant run only needs its verdict, so its test builds without coverage.
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$copy" -s BUILD=build COV_VFLAGS= TEST_TIMEOUT="$limit" \
   TB_TIMEOUT="$limit" "build/results/$test.result" > "$copy/make.log" 2>&1
 status=$(cat "$result" 2>/dev/null)
 # A kill is a checker, comparison or watchdog failure at run time: a $error or $fatal message.

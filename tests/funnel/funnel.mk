@@ -28,7 +28,7 @@ FUNNEL_PARAMS_n8_w256  := -GNUM_SOURCES=8 -GTDATA_WIDTH=256 -GIN_DEPTH=32
 $(FUNNEL_BUILD)/%/build.status: $(FUNNEL_RTL) $(FUNNEL_SVA) $(FUNNEL_TB_SV) $(FUNNEL_DIR)/funnel.mk
 	@mkdir -p $(@D)/obj
 	@log=$(@D)/build.log; rm -f $@ $(@D)/Vtb_funnel; \
-	if $(VERILATOR) $(VFLAGS) $(FUNNEL_VFLAGS) $(FUNNEL_PARAMS_$*) --top-module tb_funnel \
+	if $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(FUNNEL_VFLAGS) $(FUNNEL_PARAMS_$*) --top-module tb_funnel \
 	     -Mdir $(@D)/obj -o Vtb_funnel $(FUNNEL_RTL) $(FUNNEL_SVA) $(FUNNEL_TB_SV) > $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_funnel $(@D)/Vtb_funnel; then \
 	  echo PASS > $@; \
@@ -46,7 +46,7 @@ $(RESULTS)/funnel/$(1)_$(2).result: $(FUNNEL_BUILD)/$(1)/build.status
 	@log=$(LOGS)/funnel/$(1)_$(2).log; \
 	if [ "$$$$(cat $(FUNNEL_BUILD)/$(1)/build.status)" != PASS ]; then \
 	  cp $(FUNNEL_BUILD)/$(1)/build.log $$$$log 2>/dev/null; echo "FAIL build error" > $$@; \
-	elif timeout $(FUNNEL_TIMEOUT) $(FUNNEL_BUILD)/$(1)/Vtb_funnel +verilator+rand+reset+2 \
+	elif timeout $(FUNNEL_TIMEOUT) $(FUNNEL_BUILD)/$(1)/Vtb_funnel +verilator+rand+reset+2 +verilator+coverage+file+$$(@:.result=.dat) \
 	       +verilator+seed+$(words $(TEST_RESULTS)) $(3) > $$$$log 2>&1 \
 	     && grep -q "TEST PASSED" $$$$log; then \
 	  echo PASS > $$@; \
@@ -100,7 +100,7 @@ $(FUNNEL_SYS_DIR)/build.status: $(FUNNEL_SYS_RTL) $(SVA_FILES) $(FUNNEL_DIR)/tb_
 	if { for src in $(FUNNEL_SYS_C); do \
 	       $(FUNNEL_CC) $(FUNNEL_CFLAGS) -c $$src -o $(@D)/obj/$$(basename $$src .c).o || exit 1; \
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(FUNNEL_SYS_C:.c=.o))); } > $$log 2>&1 \
-	   && $(VERILATOR) $(VFLAGS) $(FUNNEL_VFLAGS) --top-module tb_funnel_system -Mdir $(@D)/obj \
+	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(FUNNEL_VFLAGS) --top-module tb_funnel_system -Mdir $(@D)/obj \
 	        -o Vtb_funnel_system $(FUNNEL_SYS_RTL) $(SVA_FILES) $(FUNNEL_DIR)/tb_funnel_system.sv $$lib >> $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_funnel_system $(@D)/Vtb_funnel_system; then \
 	  echo PASS > $@; \
@@ -117,7 +117,7 @@ $(RESULTS)/funnel/system_$(1).result: $(FUNNEL_SYS_DIR)/build.status $(2)
 	@log=$(LOGS)/funnel/system_$(1).log; \
 	if [ "$$$$(cat $(FUNNEL_SYS_DIR)/build.status)" != PASS ]; then \
 	  cp $(FUNNEL_SYS_DIR)/build.log $$$$log 2>/dev/null; echo "FAIL build error" > $$@; \
-	elif timeout $(FUNNEL_TIMEOUT) $(FUNNEL_SYS_DIR)/Vtb_funnel_system +verilator+rand+reset+2 \
+	elif timeout $(FUNNEL_TIMEOUT) $(FUNNEL_SYS_DIR)/Vtb_funnel_system +verilator+rand+reset+2 +verilator+coverage+file+$$(@:.result=.dat) \
 	       +verilator+seed+$(words $(TEST_RESULTS)) +elf0=$(word 1,$(2)) +elf1=$(word 2,$(2)) \
 	       +elf2=$(word 3,$(2)) $(3) > $$$$log 2>&1 && grep -q "TEST PASSED" $$$$log; then \
 	  echo PASS > $$@; \

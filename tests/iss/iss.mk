@@ -50,6 +50,7 @@ $(RESULTS)/iss/$(1)_s$(2).result: $(TB_BUILD)/$(ISS_TB_CONFIG)/build.status $(CA
 	if [ "$$$$(cat $(TB_BUILD)/$(ISS_TB_CONFIG)/build.status)" != PASS ]; then \
 	  cp $(TB_BUILD)/$(ISS_TB_CONFIG)/build.log $$$$log 2>/dev/null; echo "FAIL build error" > $$@; \
 	elif ! timeout $(TB_TIMEOUT) $(TB_BUILD)/$(ISS_TB_CONFIG)/Vtb_top +verilator+rand+reset+2 +verilator+seed+$(2) \
+	       +verilator+coverage+file+$(ISS_OUT)/$(1)/coverage_s$(2).dat \
 	       +elf=$(CASES_OUT)/rv64/$(1).elf +test=program +clean +stages=$(2) +mem_lat=3 +tready=high +seed=$(2) \
 	       +retire_log=$$$$retire > $$$$log 2>&1 || ! grep -q "TEST PASSED" $$$$log; then \
 	  echo "FAIL DUT run (exit, time-out or no TEST PASSED)" > $$@; \

@@ -35,7 +35,7 @@ $(WATCH_BUILD)/%/build.status: $(WATCH_RTL) $(WATCH_SVA) $(WATCH_DIR)/tb_watch.s
 	if { for src in $(WATCH_C); do \
 	       $(WATCH_CC) $(WATCH_CFLAGS) -c $$src -o $(@D)/obj/$$(basename $$src .c).o || exit 1; \
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(WATCH_C:.c=.o))); } > $$log 2>&1 \
-	   && $(VERILATOR) $(VFLAGS) $(WATCH_VFLAGS) $(WATCH_PARAMS_$*) --top-module tb_watch -Mdir $(@D)/obj \
+	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(WATCH_VFLAGS) $(WATCH_PARAMS_$*) --top-module tb_watch -Mdir $(@D)/obj \
 	        -o Vtb_watch $(WATCH_RTL) $(WATCH_SVA) $(WATCH_DIR)/tb_watch.sv $$lib >> $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_watch $(@D)/Vtb_watch; then \
 	  echo PASS > $@; \
@@ -53,7 +53,7 @@ $(RESULTS)/watch/$(1)_$(2).result: $(WATCH_BUILD)/$(1)/build.status $(3)
 	@log=$(LOGS)/watch/$(1)_$(2).log; \
 	if [ "$$$$(cat $(WATCH_BUILD)/$(1)/build.status)" != PASS ]; then \
 	  cp $(WATCH_BUILD)/$(1)/build.log $$$$log 2>/dev/null; echo "FAIL build error" > $$@; \
-	elif timeout $(WATCH_TIMEOUT) $(WATCH_BUILD)/$(1)/Vtb_watch +verilator+rand+reset+2 \
+	elif timeout $(WATCH_TIMEOUT) $(WATCH_BUILD)/$(1)/Vtb_watch +verilator+rand+reset+2 +verilator+coverage+file+$$(@:.result=.dat) \
 	       +verilator+seed+$(words $(TEST_RESULTS)) $(if $(3),+elf=$(3)) $(4) > $$$$log 2>&1 \
 	     && grep -q "TEST PASSED" $$$$log; then \
 	  echo PASS > $$@; \
@@ -111,7 +111,7 @@ $(WATCH_SYS_DIR)/build.status: $(WATCH_SYS_RTL) $(WATCH_SYS_SVA) $(WATCH_DIR)/tb
 	if { for src in $(WATCH_SYS_C); do \
 	       $(WATCH_CC) $(WATCH_CFLAGS) -c $$src -o $(@D)/obj/$$(basename $$src .c).o || exit 1; \
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(WATCH_SYS_C:.c=.o))); } > $$log 2>&1 \
-	   && $(VERILATOR) $(VFLAGS) $(WATCH_VFLAGS) --top-module tb_watch_system -Mdir $(@D)/obj \
+	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(WATCH_VFLAGS) --top-module tb_watch_system -Mdir $(@D)/obj \
 	        -o Vtb_watch_system $(WATCH_SYS_RTL) $(WATCH_SYS_SVA) $(WATCH_DIR)/tb_watch_system.sv $$lib >> $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_watch_system $(@D)/Vtb_watch_system; then \
 	  echo PASS > $@; \
@@ -128,7 +128,7 @@ $(RESULTS)/watch/system_$(1).result: $(WATCH_SYS_DIR)/build.status $(2)
 	@log=$(LOGS)/watch/system_$(1).log; \
 	if [ "$$$$(cat $(WATCH_SYS_DIR)/build.status)" != PASS ]; then \
 	  cp $(WATCH_SYS_DIR)/build.log $$$$log 2>/dev/null; echo "FAIL build error" > $$@; \
-	elif timeout $(WATCH_TIMEOUT) $(WATCH_SYS_DIR)/Vtb_watch_system +verilator+rand+reset+2 \
+	elif timeout $(WATCH_TIMEOUT) $(WATCH_SYS_DIR)/Vtb_watch_system +verilator+rand+reset+2 +verilator+coverage+file+$$(@:.result=.dat) \
 	       +verilator+seed+$(words $(TEST_RESULTS)) +elf=$(2) $(3) > $$$$log 2>&1 \
 	     && grep -q "TEST PASSED" $$$$log; then \
 	  echo PASS > $$@; \

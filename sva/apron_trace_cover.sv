@@ -1,0 +1,362 @@
+// Test-plan cover points of the whole monitor (doc/testplan.rst), bound to apron_trace: classes
+// by pipeline and BYPASS, the requirements' corner cases, records by tready, SLVERR cases,
+// arming transitions and the freeze at the POST_COUNT ends. `make coverage` requires each by name.
+`include "apron_defs.vh"
+
+module apron_trace_cover #(
+    parameter integer XLEN        = 32,
+    parameter integer SB_SIZE     = 2,
+    parameter integer BYPASS      = 0,
+    parameter integer TDATA_WIDTH = 128
+) (
+    input wire                             clk,
+    input wire                             rst_n,
+    input wire [       `APRON_STATE_W-1:0] arm_state,
+    input wire                             check_active,
+    input wire [   `APRON_NUM_CLASSES-1:0] cycle_class,
+    input wire                             cap_decode_fire,
+    input wire [                      4:0] dec_rs1,
+    input wire                             dec_rs1_used,
+    input wire [                      4:0] dec_rs2,
+    input wire                             dec_rs2_used,
+    input wire [    `APRON_INFLIGHT_W-1:0] inflight_count,
+    // the scoreboard's slots, oldest in slot 0
+    input wire [              SB_SIZE-1:0] slot_valid,
+    input wire [SB_SIZE*`APRON_KIND_W-1:0] slot_kind,
+    input wire [            SB_SIZE*5-1:0] slot_dst,
+    input wire [              SB_SIZE-1:0] slot_dst_valid,
+    input wire [              SB_SIZE-1:0] slot_wrong,
+    input wire [           SB_SIZE*32-1:0] slot_instr,
+    // trace path
+    input wire                             m_axis_tready,
+    input wire                             fifo_wr_en,
+    input wire [          TDATA_WIDTH-1:0] fifo_wr_data,
+    input wire                             delta_sat,
+    input wire                             drop_event,
+    // register bus and mode
+    input wire                             ctrl_enable,
+    input wire [                     15:0] mode_post_count,
+    input wire                             reg_wr_en,
+    input wire [        `APRON_ADDR_W-1:0] reg_wr_addr,
+    input wire                             reg_wr_err,
+    input wire                             reg_rd_en,
+    input wire [        `APRON_ADDR_W-1:0] reg_rd_addr,
+    input wire                             reg_rd_err
+);
+
+  localparam integer KIND_W = `APRON_KIND_W;
+
+  // The core model's pipeline is the run's +stages plusarg; runs without one (hand-written tap
+  // sequences) count for neither pipeline.
+  int core_stages;
+  initial begin
+    if (!$value$plusargs("stages=%d", core_stages)) core_stages = 0;
+  end
+  wire  on_s2 = (core_stages == 2);
+  wire  on_s3 = (core_stages == 3);
+
+  // Random initial state: registers of this module are trusted only after a first reset cycle.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  // Arming states; a transition counts at the end of a cycle with rst_n high (a reset is not a
+  // disable).
+  wire in_off = reset_seen && rst_n && (arm_state == `APRON_ST_OFF);
+  wire in_wait_empty = reset_seen && rst_n && (arm_state == `APRON_ST_WAIT_EMPTY);
+  wire in_armed = reset_seen && rst_n && (arm_state == `APRON_ST_ARMED);
+  wire in_frozen = reset_seen && rst_n && (arm_state == `APRON_ST_FROZEN);
+  wire to_off = (arm_state == `APRON_ST_OFF);
+  wire to_wait_empty = (arm_state == `APRON_ST_WAIT_EMPTY);
+  wire to_armed = (arm_state == `APRON_ST_ARMED);
+  wire to_frozen = (arm_state == `APRON_ST_FROZEN);
+
+  // ---------------------------------------------------------------- classes by pipeline, BYPASS
+  generate
+    if (BYPASS == 0) begin : g_bypass0
+      c_raw_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_RAW]);
+      c_raw_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_RAW]);
+      c_stale_reg_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_STALE_REG]);
+      c_stale_reg_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_STALE_REG]);
+      c_stale_mem_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_STALE_MEM]);
+      c_stale_mem_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_STALE_MEM]);
+      c_redirect_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_REDIRECT]);
+      c_redirect_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_REDIRECT]);
+      c_pcseq_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_PCSEQ]);
+      c_pcseq_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_PCSEQ]);
+      c_orphan_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_ORPHAN]);
+      c_orphan_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_ORPHAN]);
+      c_overrun_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_OVERRUN]);
+      c_overrun_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_OVERRUN]);
+      c_lost_wb_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_LOST_WB]);
+      c_lost_wb_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_LOST_WB]);
+    end
+    if (BYPASS == 1) begin : g_bypass1
+      c_raw_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_RAW]);
+      c_raw_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_RAW]);
+      c_stale_reg_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_STALE_REG]);
+      c_stale_reg_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_STALE_REG]);
+      c_stale_mem_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_STALE_MEM]);
+      c_stale_mem_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_STALE_MEM]);
+      c_redirect_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_REDIRECT]);
+      c_redirect_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_REDIRECT]);
+      c_pcseq_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_PCSEQ]);
+      c_pcseq_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_PCSEQ]);
+      c_orphan_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_ORPHAN]);
+      c_orphan_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_ORPHAN]);
+      c_overrun_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_OVERRUN]);
+      c_overrun_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_OVERRUN]);
+      c_lost_wb_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_LOST_WB]);
+      c_lost_wb_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_LOST_WB]);
+    end
+    if (BYPASS == 2) begin : g_bypass2
+      c_raw_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_RAW]);
+      c_raw_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_RAW]);
+      c_stale_reg_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_STALE_REG]);
+      c_stale_reg_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_STALE_REG]);
+      c_stale_mem_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_STALE_MEM]);
+      c_stale_mem_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_STALE_MEM]);
+      c_redirect_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_REDIRECT]);
+      c_redirect_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_REDIRECT]);
+      c_pcseq_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_PCSEQ]);
+      c_pcseq_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_PCSEQ]);
+      c_orphan_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_ORPHAN]);
+      c_orphan_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_ORPHAN]);
+      c_overrun_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_OVERRUN]);
+      c_overrun_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_OVERRUN]);
+      c_lost_wb_s2 :
+      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_LOST_WB]);
+      c_lost_wb_s3 :
+      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_LOST_WB]);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- the requirements' corner cases
+  // Scoreboard views: a stored right-path load whose destination the issuing instruction reads,
+  // a stored wrong-path entry, a full scoreboard of stores and branches, and a stored
+  // instruction that writes x0.
+  logic load_use_hit;
+  logic wrong_held;
+  logic slots_store_branch;
+  logic store_held;
+  logic branch_held;
+  logic x0_write_held;
+  always_comb begin
+    load_use_hit       = 1'b0;
+    wrong_held         = 1'b0;
+    slots_store_branch = &slot_valid;
+    store_held         = 1'b0;
+    branch_held        = 1'b0;
+    x0_write_held      = 1'b0;
+    for (int slot = 0; slot < SB_SIZE; slot++) begin
+      logic [KIND_W-1:0] kind;
+      logic [31:0] instr;
+      kind  = slot_kind[slot*KIND_W+:KIND_W];
+      instr = slot_instr[slot*32+:32];
+      if (slot_valid[slot] && slot_dst_valid[slot] && !slot_wrong[slot] &&
+          (kind == `APRON_KIND_LOAD) &&
+          ((dec_rs1_used && (dec_rs1 != 5'd0) && (dec_rs1 == slot_dst[slot*5+:5])) ||
+           (dec_rs2_used && (dec_rs2 != 5'd0) && (dec_rs2 == slot_dst[slot*5+:5]))))
+        load_use_hit = 1'b1;
+      if (slot_valid[slot] && slot_wrong[slot]) wrong_held = 1'b1;
+      if ((kind != `APRON_KIND_STORE) && (kind != `APRON_KIND_BRANCH)) slots_store_branch = 1'b0;
+      if (slot_valid[slot] && (kind == `APRON_KIND_STORE)) store_held = 1'b1;
+      if (slot_valid[slot] && (kind == `APRON_KIND_BRANCH)) branch_held = 1'b1;
+      // rd field 0 on an opcode that writes rd: an x0 write
+      if (slot_valid[slot] && (instr[11:7] == 5'd0) &&
+          ((instr[6:0] == `APRON_OPC_LUI) || (instr[6:0] == `APRON_OPC_AUIPC) ||
+           (instr[6:0] == `APRON_OPC_JAL) || (instr[6:0] == `APRON_OPC_JALR) ||
+           (instr[6:0] == `APRON_OPC_LOAD) || (instr[6:0] == `APRON_OPC_OP_IMM) ||
+           (instr[6:0] == `APRON_OPC_OP) || (instr[6:0] == `APRON_OPC_OP_IMM_32) ||
+           (instr[6:0] == `APRON_OPC_OP_32)))
+        x0_write_held = 1'b1;
+    end
+  end
+  wire issue_reads_x0 = cap_decode_fire && ((dec_rs1_used && (dec_rs1 == 5'd0)) ||
+                                            (dec_rs2_used && (dec_rs2 == 5'd0)));
+
+  c_corner_loaduse_mispredict :
+  cover property (@(posedge clk) check_active && cap_decode_fire && load_use_hit && wrong_held);
+  c_corner_store_branch_fill :
+  cover property (@(posedge clk) check_active && slots_store_branch && store_held &&
+      (branch_held || (SB_SIZE == 1)));
+  c_corner_x0_outstanding :
+  cover property (@(posedge clk) check_active && issue_reads_x0 && x0_write_held);
+  // the packer's cycle in which the elapsed count reaches DELTA_MAX and a record is dropped
+  c_corner_sat_overflow_tready_low :
+  cover property (@(posedge clk) rst_n && !m_axis_tready && delta_sat && drop_event);
+  // a monitor reset while armed with an instruction issuing or in flight
+  c_corner_reset_mid_program :
+  cover property (@(posedge clk) in_armed && (cap_decode_fire || (inflight_count != 0)) ##1 !rst_n);
+
+  // ---------------------------------------------------------------- records by tready
+  wire [3:0] wr_type = fifo_wr_data[3:0];
+  wire rec_low = rst_n && fifo_wr_en && !m_axis_tready;
+  wire rec_high = rst_n && fifo_wr_en && m_axis_tready;
+
+  c_rec_start_tready_low :
+  cover property (@(posedge clk) rec_low && (wr_type == `APRON_REC_START));
+  c_rec_start_tready_high :
+  cover property (@(posedge clk) rec_high && (wr_type == `APRON_REC_START));
+  c_rec_retire_tready_low :
+  cover property (@(posedge clk) rec_low && (wr_type == `APRON_REC_RETIRE));
+  c_rec_retire_tready_high :
+  cover property (@(posedge clk) rec_high && (wr_type == `APRON_REC_RETIRE));
+  c_rec_killed_tready_low :
+  cover property (@(posedge clk) rec_low && (wr_type == `APRON_REC_KILLED));
+  c_rec_killed_tready_high :
+  cover property (@(posedge clk) rec_high && (wr_type == `APRON_REC_KILLED));
+  c_rec_violation_tready_low :
+  cover property (@(posedge clk) rec_low && (wr_type == `APRON_REC_VIOLATION));
+  c_rec_violation_tready_high :
+  cover property (@(posedge clk) rec_high && (wr_type == `APRON_REC_VIOLATION));
+  c_rec_extension_tready_low :
+  cover property (@(posedge clk) rec_low && (wr_type == `APRON_REC_EXTENSION));
+  c_rec_extension_tready_high :
+  cover property (@(posedge clk) rec_high && (wr_type == `APRON_REC_EXTENSION));
+  c_rec_marker_tready_low :
+  cover property (@(posedge clk) rec_low && (wr_type == `APRON_REC_MARKER));
+  c_rec_marker_tready_high :
+  cover property (@(posedge clk) rec_high && (wr_type == `APRON_REC_MARKER));
+  c_rec_end_tready_low :
+  cover property (@(posedge clk) rec_low && (wr_type == `APRON_REC_END));
+  c_rec_end_tready_high :
+  cover property (@(posedge clk) rec_high && (wr_type == `APRON_REC_END));
+
+  // ---------------------------------------------------------------- SLVERR cases
+  // The register map's read-only and writable words (doc/spec.rst, Register map).
+  wire [`APRON_ADDR_W-1:0] wr_word = {reg_wr_addr[`APRON_ADDR_W-1:2], 2'b00};
+  wire [`APRON_ADDR_W-1:0] rd_word = {reg_rd_addr[`APRON_ADDR_W-1:2], 2'b00};
+  wire wr_read_only = (wr_word == `APRON_REG_ID) || (wr_word == `APRON_REG_VERSION) ||
+      (wr_word == `APRON_REG_PARAM) || (wr_word == `APRON_REG_STATUS) ||
+      ((wr_word >= `APRON_REG_CAP_CYCLE_LO) && (wr_word <= `APRON_REG_CAP_CLASS)) ||
+      ((wr_word >= `APRON_REG_CLASS_COUNT0) && (wr_word <= `APRON_REG_RECORDS_HI));
+  wire wr_writable = (wr_word == `APRON_REG_CTRL) || (wr_word == `APRON_REG_MODE) ||
+      (wr_word == `APRON_REG_IRQ_ENABLE) || (wr_word == `APRON_REG_IRQ_STATUS) ||
+      (wr_word == `APRON_REG_STICKY);
+  wire rd_mapped = (rd_word == `APRON_REG_ID) || (rd_word == `APRON_REG_VERSION) ||
+      (rd_word == `APRON_REG_PARAM) || (rd_word == `APRON_REG_STATUS) ||
+      ((rd_word >= `APRON_REG_CAP_CYCLE_LO) && (rd_word <= `APRON_REG_CAP_CLASS)) ||
+      ((rd_word >= `APRON_REG_CLASS_COUNT0) && (rd_word <= `APRON_REG_RECORDS_HI)) ||
+      (rd_word == `APRON_REG_CTRL) || (rd_word == `APRON_REG_MODE) ||
+      (rd_word == `APRON_REG_IRQ_ENABLE) || (rd_word == `APRON_REG_IRQ_STATUS) ||
+      (rd_word == `APRON_REG_STICKY);
+  wire wr_slverr = rst_n && reg_wr_en && reg_wr_err;
+
+  c_slverr_unmapped_read :
+  cover property (@(posedge clk) rst_n && reg_rd_en && reg_rd_err && !rd_mapped);
+  c_slverr_unmapped_write :
+  cover property (@(posedge clk) wr_slverr && !wr_read_only && !wr_writable);
+  c_slverr_mode_enabled :
+  cover property (@(posedge clk) wr_slverr && ctrl_enable && (wr_word == `APRON_REG_MODE));
+  c_slverr_read_only :
+  cover property (@(posedge clk) wr_slverr && wr_read_only);
+
+  // ---------------------------------------------------------------- arming transitions
+  c_arm_off_wait_empty :
+  cover property (@(posedge clk) in_off ##1 to_wait_empty);
+  c_arm_wait_empty_armed :
+  cover property (@(posedge clk) in_wait_empty ##1 to_armed);
+  c_arm_armed_frozen :
+  cover property (@(posedge clk) in_armed ##1 to_frozen);
+  c_arm_wait_empty_off :
+  cover property (@(posedge clk) in_wait_empty ##1 to_off);
+  c_arm_armed_off :
+  cover property (@(posedge clk) in_armed ##1 to_off);
+  c_arm_frozen_off :
+  cover property (@(posedge clk) in_frozen ##1 to_off);
+
+  // ---------------------------------------------------------------- freeze at the POST_COUNT ends
+  // MODE is locked while enabled, so the POST_COUNT of the ARMED cycle is the one in force.
+  c_freeze_post_count_0 :
+  cover property (@(posedge clk) in_armed && (mode_post_count == 16'd0) ##1 to_frozen);
+  c_freeze_post_count_1 :
+  cover property (@(posedge clk) in_armed && (mode_post_count == 16'd1) ##1 to_frozen);
+  c_freeze_post_count_65535 :
+  cover property (@(posedge clk) in_armed && (mode_post_count == 16'hFFFF) ##1 to_frozen);
+
+endmodule
+
+bind apron_trace apron_trace_cover #(
+    .XLEN       (XLEN),
+    .SB_SIZE    (SB_SIZE),
+    .BYPASS     (BYPASS),
+    .TDATA_WIDTH(TDATA_WIDTH)
+) u_trace_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .arm_state      (arm_state),
+    .check_active   (check_active),
+    .cycle_class    (cycle_class),
+    .cap_decode_fire(cap_decode_fire),
+    .dec_rs1        (dec_rs1),
+    .dec_rs1_used   (dec_rs1_used),
+    .dec_rs2        (dec_rs2),
+    .dec_rs2_used   (dec_rs2_used),
+    .inflight_count (inflight_count),
+    .slot_valid     (u_scoreboard.slot_valid_reg),
+    .slot_kind      (u_scoreboard.slot_kind_reg),
+    .slot_dst       (u_scoreboard.slot_dst_reg),
+    .slot_dst_valid (u_scoreboard.slot_dst_valid_reg),
+    .slot_wrong     (u_scoreboard.slot_wrong_reg),
+    .slot_instr     (u_scoreboard.slot_instr_reg),
+    .m_axis_tready  (m_axis_tready),
+    .fifo_wr_en     (fifo_wr_en),
+    .fifo_wr_data   (fifo_wr_data),
+    .delta_sat      (delta_sat),
+    .drop_event     (drop_event),
+    .ctrl_enable    (ctrl_enable),
+    .mode_post_count(mode_post_count),
+    .reg_wr_en      (reg_wr_en),
+    .reg_wr_addr    (reg_wr_addr),
+    .reg_wr_err     (reg_wr_err),
+    .reg_rd_en      (reg_rd_en),
+    .reg_rd_addr    (reg_rd_addr),
+    .reg_rd_err     (reg_rd_err)
+);
