@@ -38,7 +38,7 @@ Names ``g_bypass<B>.c_<class>_s<S>``: B is 0, 1 or 2, S is 2 or 3; 48 points.
 bit        ``<class>``      reached by (top-level runs of ``tests/tb/tb.mk``)
 =========  ===============  ================================================================
 0          ``raw``          three-stage: ``fault_raw_s3``, ``fault_raw_at*_s3`` (BYPASS 1),
-                            ``inject_*``, ``scale_*``; two-stage: see "Points not reached"
+                            ``inject_*``, ``scale_*``; two-stage: ``fault_raw_s2`` (each BYPASS build)
 1          ``stale_reg``    ``fault_stale_reg_s*``, ``inject_*``, ``scale_*``
 2          ``stale_mem``    ``fault_stale_mem_s*``, ``inject_*``, ``scale_*``
 3          ``redirect``     ``fault_late_fetch_s*``, ``fault_misdirected_fetch_s*``,
@@ -166,9 +166,4 @@ point                                 reached by
 Points not reached
 ==================
 
-* ``g_bypass<B>.c_raw_s2`` (three points): the two-stage core issues only into an empty
-  scoreboard (an instruction issues and completes in one cycle; a load holds issue until
-  it completes), so no source of an issuing instruction can meet an in-flight
-  destination, and the core model has no fault that issues behind a waiting load. The
-  point stays in the plan, unreached, and ``make coverage`` fails on it until such a
-  fault exists.
+None.

@@ -777,12 +777,42 @@ static int fire_duplicate_retire(tap_pins_t *pins, cycle_info_t *info)
     return 1;
 }
 
+/* Does the instruction read the destination of the one in flight? */
+static int reads_rd_of(const core_decoded_t *dec, const slot_t *producer)
+{
+    int rd = producer->dec.rd;
+    return rd > 0 && (dec->rs1 == rd || dec->rs2 == rd);
+}
+
+/* Skipped RAW stall on two stages: while a load waits for memory and does not complete in
+   this cycle, the next instruction, which reads the load's destination, issues behind it
+   instead of holding in fetch. It executes only once the load has completed, in order, so
+   the result is still right; only the issue cycle on the pins is early. An issue needs a free
+   slot, as on three stages. */
+static void skip_load_wait_stall(tap_pins_t *pins, cycle_info_t *info)
+{
+    core_decoded_t dec;
+    int fault;
+    if (core.count != 1 || core.count >= core.cfg.sb_size || !slot_at(0)->in_load_wait || info->completed ||
+        core.halted || !core.fetched.valid)
+        return;
+    core_decode(core.fetched.instr, core.cfg.xlen, &dec);
+    if (!reads_rd_of(&dec, slot_at(0)))
+        return;
+    fault = fault_ready(FAULT_SKIP_RAW_STALL, info);
+    if (fault < 0)
+        return;
+    fault_fire(fault, info, core.cycle, core.fetched.pc, core.fetched.instr, core.untracked_mode);
+    issue(&dec, pins);
+}
+
 /* Two stages: E decodes, issues and executes; a load holds E through its load wait. */
 static void stage_execute_two(tap_pins_t *pins, cycle_info_t *info)
 {
     core_decoded_t dec;
     if (core.count > 0) {
         execute_oldest(pins, info);
+        skip_load_wait_stall(pins, info);
         return;
     }
     if (fire_duplicate_retire(pins, info))

@@ -17,7 +17,8 @@ typedef struct {
 /* Fault kinds, one per violation class (plus variants). */
 typedef enum {
     FAULT_NONE = 0,
-    FAULT_SKIP_RAW_STALL,     /* RAW */
+    FAULT_SKIP_RAW_STALL,     /* RAW: 3-stage, decode issues over a hazard; 2-stage, an instruction
+                                 reading a waiting load's destination issues behind it */
     FAULT_WRONG_PATH_WB,      /* STALE_REG: a wrong-path instruction is not killed and writes a register */
     FAULT_WRONG_PATH_STORE,   /* STALE_MEM: a wrong-path store is not killed and writes memory */
     FAULT_LATE_TARGET_FETCH,  /* REDIRECT: the target fetch comes REDIRECT_LAT+2 cycles after the redirect */

@@ -103,7 +103,8 @@ $(eval $(call tb_program_sweep,misc,$(TB_ELF32_DIRECTED)))
 $(foreach stages,2 3,$(eval $(call tb_test,misc,inject_branch_loops_s$(stages),$(CASES_OUT)/rv32/branch_loops.elf,\
   +test=program +detect +random_faults=10 +stages=$(stages) +mem_lat=3 +seed=$(words $(TEST_RESULTS)))))
 
-# ---- one directed injection per fault kind (the 2-stage core has no RAW stall or overfill)
+# ---- one directed injection per fault kind (the 2-stage core has no overfill; its RAW fault is
+# issuing behind a waiting load, run on each BYPASS build at the end of this file)
 TB_ELF_BRANCHY := $(CASES_OUT)/rv32/mispredict_load_use.elf
 TB_ELF_LOADS   := $(CASES_OUT)/rv32/load_use.elf
 TB_ELF_WRONG   := $(CASES_OUT)/rv32/wrong_path.elf
@@ -278,3 +279,14 @@ detect-table: $(TB_DETECT_TABLE)
 # program, FROZEN 65535 active cycles later, long after the core has halted
 $(eval $(call tb_test,default,freeze_post_max_s3,$(TB_ELF_BRANCHY),+test=freeze +stages=3 +mode=FFFF067F \
   +irq_enable=7 +faults=wrong_target@100 +seed=53))
+# ... and at POST_COUNT 1 on the two-stage core: one more active cycle after the trigger, then FROZEN
+$(eval $(call tb_test,small,freeze_post_one_s2,$(CASES_OUT)/rv32/load_use.elf,+test=freeze +stages=2 +mode=0001047F \
+  +irq_enable=5 +faults=spurious_wb@80 +seed=54))
+# EXTENSION records written while tready is low: a long idle tail after the program under long
+# tready-low phases (three extensions)
+$(eval $(call tb_test,default,extension_tready_long_s3,$(CASES_OUT)/rv32/alu_ops.elf,+test=program +clean +stages=3 \
+  +tail=200000 +no_poll +tready=long +seed=66))
+# RAW on the two-stage core at each BYPASS build: an instruction reading a waiting load's
+# destination issues behind it, while the load is in flight and not completing
+$(foreach config,default bypass1 bypass2,$(eval $(call tb_test,$(config),fault_raw_s2,$(TB_FAULT_ELF_raw),\
+  +test=program +detect +faults=raw@60 +stages=2 +mem_lat=3 +seed=7)))

@@ -113,7 +113,8 @@ int tb_setup(const char *elf, const char *script, int xlen, int nregs, int sb_si
         }
     }
     for (int k = 1; k < FAULT_KIND_COUNT; k++) {
-        /* a two-stage core never stalls decode, so it has no RAW stall or overfill to skip */
+        /* the random mix of a two-stage core leaves out RAW (issuing behind a waiting load, run as
+           directed tests) and overfill (its scoreboard never fills) */
         if (stages == 2 && (k == FAULT_SKIP_RAW_STALL || k == FAULT_SB_OVERFILL))
             continue;
         g.kinds[g.nkinds++] = k;

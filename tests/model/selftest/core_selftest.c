@@ -92,7 +92,7 @@ static void checker_init(checker_t *ck, const core_config_t *cfg, int strict)
     ck->strict = strict;
     ck->xlen = cfg->xlen;
     ck->stages = cfg->stages;
-    ck->sb_size = cfg->stages == 2 ? 1 : cfg->sb_size;
+    ck->sb_size = cfg->sb_size;
     ck->bypass = cfg->bypass;
     ck->redirect_lat = cfg->redirect_lat;
     ck->epoch_mask = (1u << cfg->epoch_w) - 1;
@@ -548,6 +548,7 @@ int main(int argc, char **argv)
     static const uint64_t fault_starts[] = { 10, 150, 700 };
     int failures = 0, runs = 0;
     int fired[FAULT_KIND_COUNT] = { 0 }, fault_runs[FAULT_KIND_COUNT] = { 0 };
+    int fired_two_stage[FAULT_KIND_COUNT] = { 0 };
     int fired_places[3] = { 0 }, untracked_faults = 0;
     char name[512];
 
@@ -618,7 +619,8 @@ int main(int argc, char **argv)
                         cfg.stages = stages;
                         cfg.bypass = variant % 3;
                         cfg.redirect_lat = 1 + variant % 3;
-                        cfg.sb_size = stages == 2 ? 1 : (variant < 2 ? 2 : 8);
+                        /* two slots on two stages, so that a RAW fault has room to issue behind a load */
+                        cfg.sb_size = stages == 2 ? 2 : (variant < 2 ? 2 : 8);
                         cfg.epoch_w = 1 + variant;
                         cfg.mem_lat_max = stages == 2 ? 3 : cfg.sb_size + 4;
                         cfg.seed = 77u + (unsigned)(variant * 13 + k);
@@ -653,7 +655,9 @@ int main(int argc, char **argv)
                             failures++;
                             continue;
                         }
-                        if (stages == 2 && (k == FAULT_SKIP_RAW_STALL || k == FAULT_SB_OVERFILL)) {
+                        if (stages == 2)
+                            fired_two_stage[k]++;
+                        if (stages == 2 && k == FAULT_SB_OVERFILL) {
                             printf("FAIL %s fault %s: fired on a two-stage core\n", name, fault_name((fault_kind_t)k));
                             failures++;
                         }
@@ -714,7 +718,7 @@ int main(int argc, char **argv)
                     cfg.stages = stages;
                     cfg.bypass = variant;
                     cfg.redirect_lat = 1 + (k + variant) % 3;
-                    cfg.sb_size = stages == 2 ? 1 : 2 + variant;
+                    cfg.sb_size = stages == 2 ? 2 : 2 + variant;
                     cfg.epoch_w = 1;
                     cfg.mem_lat_max = 3;
                     cfg.seed = 301u + (unsigned)(k * 7 + variant);
@@ -774,6 +778,13 @@ int main(int argc, char **argv)
             printf("FAIL fault %s never found a place to fire\n", fault_name((fault_kind_t)k));
             failures++;
         }
+    }
+    /* on two stages a RAW fault is an issue behind a waiting load */
+    printf("fault %-18s fired in %4d runs on the two-stage core\n", fault_name(FAULT_SKIP_RAW_STALL),
+           fired_two_stage[FAULT_SKIP_RAW_STALL]);
+    if (fired_two_stage[FAULT_SKIP_RAW_STALL] == 0) {
+        printf("FAIL fault %s never fired on the two-stage core\n", fault_name(FAULT_SKIP_RAW_STALL));
+        failures++;
     }
     printf("%s: %d runs, %d failures\n", failures == 0 ? "PASS" : "FAIL", runs, failures);
     return failures == 0 ? 0 : 1;
