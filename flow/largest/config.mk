@@ -1,0 +1,15 @@
+# apron_trace layout, largest configuration: every parameter at its largest legal value.
+export DESIGN_NICKNAME = apron_trace_largest
+export VERILOG_TOP_PARAMS = XLEN 64 NREGS 32 SB_SIZE 8 EPOCH_W 4 BYPASS 2 REDIRECT_LAT 3 \
+                            TDATA_WIDTH 256 FIFO_DEPTH 32 EXT_TIMEBASE 1
+
+include $(dir $(DESIGN_CONFIG))../common.mk
+
+# The trace FIFO is flops by design (sky130's SRAM macros have typical Liberty only, read
+# after the falling edge and break the slew limit). At this configuration it holds
+# FIFO_DEPTH + 1 = 33 entries of 256 data bits plus tlast: 33 x 257 = 8,481 bits, over the
+# flow's default 4,096-bit limit, so the limit is raised to exactly that size.
+export SYNTH_MEMORY_MAX_BITS = 8481
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60

@@ -1,0 +1,57 @@
+# apron_trace timing constraints: one 40 MHz clock shared by the core, both buses and the
+# monitor. Every port other than clk has a delay; there is no false path and no multicycle
+# path. The same file serves every configuration (port widths differ, groups do not).
+
+set clk_period 25.0
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Far-side logic, as a fraction of the period, per port group:
+# - Core tap pins (0.30): launched by the core's pipeline flops; the fire and kill pins
+#   also pass the core's stall and kill gating, so clock-to-Q plus a few gates and the
+#   route to the monitor take up to 30% of the cycle.
+# - ts_value, trig_in (0.30): the shared time comes from the system timebase's counter flops
+#   and the cross-trigger from another block's trigger flop (a watchpoint unit or another
+#   monitor), both in this clock domain; clock-to-Q and the route: like a tap pin.
+# - rst_n (0.30): a synchronous data pin, driven by the system's reset synchronizer flop
+#   in this clock domain plus its distribution outside the monitor; timed like a tap pin.
+# - AXI4-Lite and AXI4-Stream inputs (0.50): they come from the interconnect, whose
+#   arbitration, address decode and ready/valid multiplexers sit between its flops and
+#   the monitor, so half of the cycle is spent on the far side.
+# - AXI4-Lite and AXI4-Stream outputs (0.50): the interconnect consumes them in the same
+#   kind of combinational decode and multiplexing before its own flops.
+# - violation_pulse, irq, trigger (0.30): they enter the core's interrupt, debug-trigger
+#   and trace-control flops through a few gates and the route back to the core.
+set core_side_fraction 0.30
+set bus_side_fraction  0.50
+
+set tap_inputs  [get_ports {tap_* ts_value* trig_in}]
+set bus_inputs  [get_ports {s_axil_awvalid s_axil_awaddr* s_axil_awprot* s_axil_wvalid \
+                            s_axil_wdata* s_axil_wstrb* s_axil_bready s_axil_arvalid \
+                            s_axil_araddr* s_axil_arprot* s_axil_rready m_axis_tready}]
+set bus_outputs [get_ports {s_axil_awready s_axil_wready s_axil_bvalid s_axil_bresp* \
+                            s_axil_arready s_axil_rvalid s_axil_rdata* s_axil_rresp* \
+                            m_axis_tvalid m_axis_tdata* m_axis_tlast}]
+set core_outputs [get_ports {violation_pulse* irq trigger}]
+
+set_input_delay  [expr {$clk_period * $core_side_fraction}] -clock clk $tap_inputs
+set_input_delay  [expr {$clk_period * $core_side_fraction}] -clock clk [get_ports rst_n]
+set_input_delay  [expr {$clk_period * $bus_side_fraction}]  -clock clk $bus_inputs
+set_output_delay [expr {$clk_period * $bus_side_fraction}]  -clock clk $bus_outputs
+set_output_delay [expr {$clk_period * $core_side_fraction}] -clock clk $core_outputs
+
+# A port outside every group (a new port, say) stops the flow instead of going untimed.
+set grouped_ports {}
+foreach port [concat $tap_inputs [get_ports rst_n] $bus_inputs $bus_outputs $core_outputs] {
+  lappend grouped_ports [get_full_name $port]
+}
+foreach port [get_ports *] {
+  set port_name [get_full_name $port]
+  if {$port_name ne "clk" && [lsearch -exact $grouped_ports $port_name] < 0} {
+    error "constraint.sdc: port $port_name is in no delay group"
+  }
+}
+
+# Inputs are driven by a small standard cell and outputs see a few gate loads plus a short
+# route, so port slews and loads are realistic instead of ideal.
+set_driving_cell -lib_cell sky130_fd_sc_hd__buf_2 -pin X [all_inputs -no_clocks]
+set_load 0.02 [all_outputs]

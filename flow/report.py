@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+"""Reads the layout flow's reports and prints each figure with its configuration and corner.
+
+usage: report.py synth|pnr WORK_DIR CONFIG...   (WORK_DIR/<config> is one flow's WORK_HOME)
+A missing report, an unparsed line, a failed step or a figure out of bounds is a failure.
+"""
+import json
+import re
+import sys
+
+CORNERS = ("slow", "fast")
+failures = []
+
+
+def fail(config, what):
+    failures.append(f"{config}: {what}")
+    print(f"FAIL {config}: {what}")
+
+
+def read(config, path):
+    try:
+        with open(path) as handle:
+            return handle.read()
+    except OSError:
+        fail(config, f"missing report {path}")
+        return None
+
+
+def figures(config, path, pattern):
+    """Every line of a key-value report must match pattern; returns {key or (key, corner): value}."""
+    text = read(config, path)
+    values = {}
+    if text is None:
+        return values
+    for line in text.splitlines():
+        match = re.fullmatch(pattern, line.strip())
+        if not match:
+            fail(config, f"unparsed line in {path}: {line!r}")
+            continue
+        key, corner, value = match.group("key"), match.group("corner"), match.group("value")
+        values[(key, corner) if corner else key] = float(value)
+    return values
+
+
+def need(config, values, key, path):
+    if key not in values:
+        fail(config, f"no {key} in {path}")
+        return None
+    return values[key]
+
+
+def step_passed(config, work, step):
+    status = read(config, f"{work}/{step}.status")
+    if status is not None and status.strip() != "PASS":
+        fail(config, f"flow step {step} failed (log {work}/{step}.log)")
+
+
+def check_setup_clean(config, path):
+    text = read(config, path)
+    if text is not None and text.strip():
+        fail(config, f"unconstrained ports or end points, see {path}")
+
+
+def synth(config, work, reports):
+    step_passed(config, work, "synth")
+    stat_path = f"{reports}/synth_stat.txt"
+    stat = read(config, stat_path)
+    if stat is not None:
+        cells = re.findall(r"^\s*(\d+)\s+\S+\s+cells\s*$", stat, re.M)
+        area = re.findall(r"Chip area for module '\\apron_trace':\s*([\d.]+)", stat)
+        if cells and area:
+            print(f"synth {config}: cells {int(cells[-1])}")
+            print(f"synth {config}: area_um2 {float(area[-1]):.1f}")
+        else:
+            fail(config, f"no cell count or area in {stat_path}")
+    sta_path = f"{reports}/prelayout_sta.rpt"
+    values = figures(config, sta_path,
+                     r"(?P<key>setup_slack|setup_slack_buffered) (?P<corner>\w+) (?P<value>-?[\d.]+)")
+    for corner in CORNERS:
+        raw = need(config, values, ("setup_slack", corner), sta_path)
+        buffered = need(config, values, ("setup_slack_buffered", corner), sta_path)
+        if raw is not None:
+            print(f"synth {config} {corner}: worst_setup_slack_ns {raw:.3f} (data pins, unbuffered)")
+        if buffered is not None:
+            print(f"synth {config} {corner}: worst_setup_slack_ns {buffered:.3f} (data pins, fanout buffered)")
+    check_setup_clean(config, f"{reports}/prelayout_check_setup.rpt")
+
+
+def pnr(config, work, reports, logs):
+    step_passed(config, work, "pnr")
+    signoff_path = f"{reports}/6_signoff.rpt"
+    values = figures(config, signoff_path,
+                     r"(?P<key>\w+?)(?: (?P<corner>slow|fast))? (?P<value>-?[\d.]+)")
+    routed = need(config, values, "design_routed", signoff_path)
+    if routed is not None:
+        print(f"pnr {config}: every_net_routed {'yes' if routed == 1 else 'no'}")
+        if routed != 1:
+            fail(config, "unrouted nets")
+    route_log_path = f"{logs}/5_2_route.log"
+    route_log = read(config, route_log_path)
+    if route_log is not None:
+        counts = re.findall(r"Number of violations = (\d+)", route_log)
+        if not counts:
+            fail(config, f"no violation count in {route_log_path}")
+        else:
+            print(f"pnr {config}: router_drc_violations {int(counts[-1])}")
+            if int(counts[-1]) != 0:
+                fail(config, f"{counts[-1]} router DRC violations")
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            slack = need(config, values, (f"{kind}_slack", corner), signoff_path)
+            if slack is not None:
+                print(f"pnr {config} {corner}: worst_{kind}_slack_ns {slack:.3f}")
+                if slack < 0:
+                    fail(config, f"negative {kind} slack {slack:.3f} ns at {corner}")
+    for key in ("max_slew_violations", "max_capacitance_violations", "max_fanout_violations"):
+        count = need(config, values, key, signoff_path)
+        if count is not None:
+            print(f"pnr {config}: {key} {int(count)}")
+    metrics_path = f"{logs}/6_report.json"
+    text = read(config, metrics_path)
+    if text is not None:
+        try:
+            metrics = json.loads(text)
+        except ValueError:
+            fail(config, f"unparsed metrics file {metrics_path}")
+            metrics = {}
+        for key, name in (("finish__design__instance__count__stdcell", "cells"),
+                          ("finish__design__instance__area__stdcell", "cell_area_um2"),
+                          ("finish__design__core__area", "core_area_um2"),
+                          ("finish__design__instance__utilization", "utilization")):
+            if key not in metrics:
+                fail(config, f"no {key} in {metrics_path}")
+            else:
+                print(f"pnr {config}: {name} {metrics[key]}")
+    check_setup_clean(config, f"{reports}/6_signoff_check_setup.rpt")
+
+
+def main():
+    if len(sys.argv) < 4 or sys.argv[1] not in ("synth", "pnr"):
+        sys.exit(__doc__)
+    stage, work_dir = sys.argv[1], sys.argv[2]
+    for config in sys.argv[3:]:
+        work = f"{work_dir}/{config}"
+        design = f"sky130hd/apron_trace_{config}/base"
+        if stage == "synth":
+            synth(config, work, f"{work}/reports/{design}")
+        else:
+            pnr(config, work, f"{work}/reports/{design}", f"{work}/logs/{design}")
+    print(f"{stage}: {'FAILED, ' + str(len(failures)) + ' problem(s)' if failures else 'all figures read, all checks met'}")
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()

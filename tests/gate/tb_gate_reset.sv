@@ -1,0 +1,127 @@
+// Gate-level reset test: the synthesized netlist of the default configuration, every flop
+// starting unknown (sky130 cell models in Icarus), must leave reset with every control output
+// known while the inputs idle: stream valid, bus ready, valid and response, pulses, irq, trigger.
+`timescale 1ns / 1ps
+
+module tb_gate_reset;
+
+  localparam integer RESET_CYCLES = 4;
+  localparam integer CHECK_CYCLES = 32;
+  localparam integer HALF_PERIOD = 12;
+
+  reg             clk;
+  reg             rst_n;
+  wire            s_axil_awready;
+  wire            s_axil_wready;
+  wire            s_axil_bvalid;
+  wire    [  1:0] s_axil_bresp;
+  wire            s_axil_arready;
+  wire            s_axil_rvalid;
+  wire    [ 31:0] s_axil_rdata;
+  wire    [  1:0] s_axil_rresp;
+  wire            m_axis_tvalid;
+  wire    [127:0] m_axis_tdata;
+  wire            m_axis_tlast;
+  wire    [  7:0] violation_pulse;
+  wire            irq;
+  wire            trigger;
+  integer         errors;
+  integer         cycle;
+
+  // Idle inputs: no tap activity with an empty pipeline, no bus request, a ready sink.
+  apron_trace dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tap_fetch_valid  (1'b0),
+      .tap_fetch_pc     (32'd0),
+      .tap_fetch_epoch  (1'b0),
+      .tap_decode_fire  (1'b0),
+      .tap_decode_pc    (32'd0),
+      .tap_decode_instr (32'd0),
+      .tap_decode_epoch (1'b0),
+      .tap_exec_fire    (1'b0),
+      .tap_exec_kill    (1'b0),
+      .tap_exec_redirect(1'b0),
+      .tap_exec_target  (32'd0),
+      .tap_wb_en        (1'b0),
+      .tap_wb_rd        (5'd0),
+      .tap_wb_data      (32'd0),
+      .tap_dmem_valid   (1'b0),
+      .tap_dmem_write   (1'b0),
+      .tap_pipe_empty   (1'b1),
+      .ts_value         (64'd0),
+      .trig_in          (1'b0),
+      .s_axil_awvalid   (1'b0),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_awaddr    (12'd0),
+      .s_axil_awprot    (3'd0),
+      .s_axil_wvalid    (1'b0),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_wdata     (32'd0),
+      .s_axil_wstrb     (4'd0),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (1'b1),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_arvalid   (1'b0),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_araddr    (12'd0),
+      .s_axil_arprot    (3'd0),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (1'b1),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .m_axis_tvalid    (m_axis_tvalid),
+      .m_axis_tready    (1'b1),
+      .m_axis_tdata     (m_axis_tdata),
+      .m_axis_tlast     (m_axis_tlast),
+      .violation_pulse  (violation_pulse),
+      .irq              (irq),
+      .trigger          (trigger)
+  );
+
+  // A reduction XOR is unknown when any bit is unknown.
+  task automatic check_known(input [1023:0] name, input value_has_x);
+    if (value_has_x) begin
+      $display("cycle %0d after reset: %0s is unknown", cycle, name);
+      errors = errors + 1;
+    end
+  endtask
+
+  task automatic check_controls;
+    check_known("m_axis_tvalid", ^m_axis_tvalid === 1'bx);
+    check_known("s_axil_awready", ^s_axil_awready === 1'bx);
+    check_known("s_axil_wready", ^s_axil_wready === 1'bx);
+    check_known("s_axil_bvalid", ^s_axil_bvalid === 1'bx);
+    check_known("s_axil_bresp", ^s_axil_bresp === 1'bx);
+    check_known("s_axil_arready", ^s_axil_arready === 1'bx);
+    check_known("s_axil_rvalid", ^s_axil_rvalid === 1'bx);
+    check_known("s_axil_rresp", ^s_axil_rresp === 1'bx);
+    check_known("violation_pulse", ^violation_pulse === 1'bx);
+    check_known("irq", ^irq === 1'bx);
+    check_known("trigger", ^trigger === 1'bx);
+  endtask
+
+  always #HALF_PERIOD clk = !clk;
+
+  initial begin
+    clk    = 1'b0;
+    rst_n  = 1'b0;
+    errors = 0;
+    cycle  = 0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    // The outputs of the first cycle out of reset, then of idle cycles after it.
+    for (cycle = 0; cycle < CHECK_CYCLES; cycle = cycle + 1) begin
+      check_controls();
+      @(negedge clk);
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d unknown control outputs", errors);
+    end
+    $finish;
+  end
+
+endmodule
