@@ -1,136 +1,254 @@
 # apron-trace
 
 A retirement-trace and pipeline-hazard monitor, in Verilog-2005, for a small in-order
-RV32I or RV64I core. It registers the core's pipeline tap pins (fetch, decode issue,
-execute, writeback, data-memory request, pipe_empty), keeps a shadow scoreboard, raises a
-violation pulse no later than two cycles after the offending pins, captures the first
-violation for software over AXI4-Lite, and streams one record per retired instruction
-over AXI4-Stream. It never stalls the core.
+RV32I or RV64I core, and the companion blocks that grow around it. This tree is release
+1.0 of the monitor (`VERSION`); below is what was run for it and what was not. Its layout
+sign-off is incomplete at the largest configuration (see Known issues).
 
-The specification is [doc/spec.rst](doc/spec.rst): block diagram, parameters, the tap
-contract, the scoreboard rules, the violation classes, the register map and the record
-formats.
+- **apron_trace**, the monitor ([doc/spec.rst](doc/spec.rst)). It registers the core's
+  pipeline tap pins (fetch, decode issue, execute, writeback, data-memory request,
+  pipe_empty), keeps a shadow scoreboard, raises a violation pulse no later than two
+  cycles after the offending pins, captures the first violation for software over
+  AXI4-Lite, and streams one record per retired instruction over AXI4-Stream. It never
+  stalls the core. It can take its absolute time from a shared timebase (`ts_value`) and
+  freeze its trace on a cross-trigger (`trig_in`).
+- **apron_funnel**, the trace funnel ([doc/funnel.rst](doc/funnel.rst)): merges up to
+  eight monitors' record streams into one AXI4-Stream with `m_axis_tid`, never dropping a
+  record, and drives the shared 64-bit time to every monitor.
+- **apron_watch**, the PC-range and watchpoint trigger unit ([doc/watch.rst](doc/watch.rst)):
+  taps the same core pins and raises triggers on fetch, issue and retire PCs, redirect
+  targets, register writes and stores, with AND pairs, hit counts and two-step sequences;
+  its `trig_out` drives the monitor's `trig_in`.
+
+Each block has its own top, file list (`rtl/apron_trace.f`, `rtl/apron_funnel.f`,
+`rtl/apron_watch.f`), specification and tests, and builds with no other block. The
+companions reuse the monitor's AXI4-Lite slave, RAM wrapper and stream register slice.
 
 ## Layout
 
 | folder | contents |
 | --- | --- |
-| `rtl/` | the Verilog-2005 units (`apron_*.v`), `apron_defs.vh`, `apron_trace.f` |
-| `sva/` | bound SystemVerilog checkers, one per unit with a handshake or an invariant |
+| `rtl/` | the Verilog-2005 units (`apron_*.v`), the defines headers, one file list per block |
+| `sva/` | bound SystemVerilog checkers and cover properties |
 | `tests/unit/` | unit testbenches, one `.f` command file per test configuration |
 | `tests/model/` | C core model and monitor reference, called over DPI |
-| `tests/tb/` | the top-level testbench |
+| `tests/tb/` | the monitor's top-level testbench and the fault-injection scheduler |
+| `tests/iss/` | the RV64I record stream against QEMU's commit sequence |
+| `tests/funnel/`, `tests/watch/` | the companions' top-level and system testbenches and references |
+| `tests/gate/` | gate-level tests of the synthesized netlist |
 | `tests/cases/` | the project's RV programs and the random-program generator |
-| `doc/` | the specification |
+| `formal/` | SymbiYosys proofs |
+| `coverage/`, `mutants/` | coverage judgement and the table of deliberate test bugs |
+| `flow/` | OpenROAD flow settings and constraints per layout configuration |
+| `doc/` | the specifications and the test plan |
 
 ## Build and test
 
 Tools: Verilator 5.052, slang, verible-verilog-format, Yosys 0.69, SymbiYosys (abc pdr,
-yices), GNU make, Python 3 and `gcc-riscv64-unknown-elf` (Debian package). `.ci/run`
-installs the Debian packages and checks for the rest, which come with the machine image.
+yices), eqy, GNU make, Python 3, `gcc-riscv64-unknown-elf` and `qemu-user` (Debian
+packages), and for layout OpenROAD-flow-scripts with sky130hd and Icarus Verilog.
+`.ci/run` installs the Debian packages and checks for the rest, which come with the
+machine image.
 
 The test command:
 
     make lint elab formal test coverage mutants
 
-- `make lint`: Verilator `-Wall` on the RTL (each waiver is an inline
-  `lint_off` with its reason beside it), Verilator and slang on the RTL with the bound checkers, slang
-  on every testbench, and Verible's format check (`make format` fixes it).
-- `make elab`: Yosys reads the whole design at the default configuration and at the
-  corners (XLEN 32, SB_SIZE 1, FIFO_DEPTH 4) and (XLEN 64, SB_SIZE 8, FIFO_DEPTH 32,
-  TDATA_WIDTH 256) and fails on a latch, a combinational loop, an undriven or a multiply
-  driven net; it also checks that an illegal combination fails to elaborate.
+- `make lint`: for each block (monitor, funnel, watch unit) at each of its configurations,
+  Verilator `-Wall` and slang on the RTL alone (each waiver an inline `lint_off` with its
+  reason beside it) and with the bound checkers; slang on every testbench; Verible's
+  format check (`make format` fixes it).
+- `make elab`: Yosys reads each block at each configuration (the monitor at the default,
+  both requirement corners, EXT_TIMEBASE 1 and the layout's largest set; the funnel at
+  NUM_SOURCES 1, 4 and 8 and both widths; the watch unit at every corner of XLEN, NUM_CMP
+  and INFLIGHT_MAX) and fails on a latch, a combinational loop, an undriven or a multiply
+  driven net; every illegal configuration listed must fail to elaborate.
 - `make formal`: the SymbiYosys proofs in `formal/`; an undecided or timed-out proof fails.
-- `make coverage`: rebuilds every unit and top-level test with Verilator line coverage,
-  runs them all, and fails below 90% of the lines or branches of `rtl/` (exclusions, each
-  with its reason, in `coverage/exclusions.txt`; none today), on any failed run or missing
-  coverage file, or on an unreached cover property of `sva/`.
+- `make test`: every unit test, top-level test, ISS comparison, funnel and watch test,
+  the model self-test and the detection table; each writes `build/results/<name>.result`
+  and a log in `build/logs/`. The closing line is `N passed, N failed`; a failing test
+  listed in `tests/known_failures.txt` is reported, not counted. Use `make -j$(nproc) test`.
+- `make coverage`: merges the coverage file that every simulation of `make test` writes
+  (it builds nothing of its own) and fails below 90% of the lines or branches of `rtl/`
+  (exclusions, each with its reason, in `coverage/exclusions.txt`; none today), on any
+  failed run or missing coverage file, or on a cover point of the test plan
+  ([doc/testplan.rst](doc/testplan.rst), `coverage/cover_points.txt`) absent or unreached.
 - `make mutants`: applies each of the 30 deliberate one-line RTL faults of
-  `mutants/mutants.tsv` (lines drawn by `mutants/draw.sh`, half in control logic) to a copy
-  of the tree and runs the test named for it; a build error or time-out is no kill, and
-  the target fails unless every mutant is killed or waived (at most two, with reasons).
-- `make test`: every unit test and top-level test; each writes
-  `build/results/<name>.result` and a log in `build/logs/`. The closing line is
-  `N passed, N failed`. Use `make -j$(nproc) test`.
+  `mutants/mutants.tsv` (deliberate test bugs, lines drawn by `mutants/draw.sh`, half in
+  control logic) to a copy of the tree and runs the test named for it; a build error or
+  time-out is no kill. A survivor passes only with its eqy proof of equivalence
+  (`mutants/<id>.eqy`) passing in the same run, at most two.
+- Outside the per-landing CI: `make synth`, `make pnr` and `make gate` (below).
 
 ## What works today
 
-Every unit of the specification is built and wired at the top level, and every target
-below ran on this tree (results in `build/results/`).
+Every target below ran on this tree; figures name the target that measured them.
 
-- RTL: all sixteen units in `rtl/`, Verilog-2005, lint-clean under Verilator `-Wall` and
-  slang, and latch-, loop- and multiple-driver-free in Yosys at the default and both corner
-  configurations (`make lint`, `make elab`).
-- Checking: tap capture, arming (OFF, WAIT_EMPTY, ARMED, FROZEN with the post-trigger
-  freeze), RV32I/RV64I decode, the shadow scoreboard with the three BYPASS modes, wrong-path
-  marking by epoch and position, overrun, the untracked mode and underrun, the stale
-  register and memory write checks, the redirect window, the retire PC sequence and static
-  targets, orphan writeback, the class mask, first-violation capture, sticky bits,
-  counters, irq and trigger.
+### Monitor (apron_trace), release 1.0
+
+- RTL: sixteen units in `rtl/`, Verilog-2005, lint- and elaboration-clean (`make lint`,
+  `make elab`). Checking: tap capture, arming (OFF, WAIT_EMPTY, ARMED, FROZEN with the
+  post-trigger freeze), RV32I/RV64I decode, the shadow scoreboard with the three BYPASS
+  modes, wrong-path marking by epoch and position, overrun, the untracked mode and
+  underrun, stale register and memory writes, the redirect window, the retire PC sequence
+  and static targets (stored at issue), orphan and lost writeback (class bit 7),
+  first-violation capture, sticky bits, counters, irq and trigger; the shared timebase
+  (EXT_TIMEBASE, `ts_value`, the step check) and the cross-trigger (`trig_in`).
 - Trace: start, retire, killed, violation, extension, drop marker and end records at
-  TDATA_WIDTH 128 and 256, the FIFO over the RAM wrapper, the AXI4-Stream register slice,
-  packets and tlast.
-- Bus: the full register map over AXI4-Lite with SLVERR on unmapped addresses, on MODE
-  writes while enabled and on writes to read-only registers; coherent 64-bit reads.
-- Unit tests (`tests/unit/`): one or more per unit against references written from the
-  specification, directed and random on fixed seeds, with reset in operation, random
-  initial state and the bound checkers of `sva/` on.
-- Top-level tests (`tests/tb/`): the C core model (two- and three-stage pipelines after
-  "Pipelined RISC-V Processors", sections 1.1, 1.2 and 2.1) runs the project's RV programs
-  (`tests/cases/`, built with `gcc-riscv64-unknown-elf` for rv32i and rv64i) and drives
-  the tap; an independent C reference of the specification predicts every violation pulse,
-  trigger, irq, stream beat and register, and the testbench compares them exactly. The
-  suites cover every program on both pipelines and each BYPASS build, one directed run per
-  fault kind, random fault injection with the detection rate, the requirements' corner
-  cases, bus bad input, monitor reset and disable mid-program, and seven parameter sets
-  including both corners.
+  TDATA_WIDTH 128 and 256; a FIFO of FIFO_DEPTH + 1 records over the RAM wrapper whose
+  room comes from its level register, so `m_axis_tready` reaches no packer decision.
+- Bus: the register map over AXI4-Lite with SLVERR on unmapped addresses, MODE writes
+  while enabled and writes to read-only registers; coherent 64-bit reads.
+- Tests: unit tests per unit against references written from the specification; the C
+  core model (two- and three-stage pipelines after "Pipelined RISC-V Processors",
+  sections 1.1, 1.2 and 2.1) runs the project's RV programs and drives the tap, and an
+  independent C reference predicts every violation pulse, trigger, irq, stream beat and
+  register, compared exactly, over nine parameter sets (the requirement corners and the
+  layout's largest set among them). Directed tests for every fault kind, the
+  requirements' corner cases, bus bad input, monitor reset and disable mid-program, the
+  shared timebase with an offset start, a wrap and a bad step, and the cross-trigger
+  alone, with a violation, while FROZEN and disabled.
 - Targets measured by `make test`:
-  - one record per beat per cycle sustained with tready high, and no loss through a
-    tready-low burst of exactly FIFO_DEPTH cycles (first drop one cycle later), at FIFO
-    depths 4, 16 and 32: `unit/trace_path/*` and `tb/*/script_stream`;
+  - one record per beat per cycle sustained with tready high, also after a burst has
+    filled the FIFO; no loss through a tready-low burst of FIFO_DEPTH cycles with records
+    going on after it; the FIFO holds FIFO_DEPTH + 1 records, so a burst of FIFO_DEPTH + 1
+    cycles fills it and the record of the next cycle is the first drop; at FIFO_DEPTH 4,
+    16 and 32 (`unit/trace_path/*`, `unit/sync_fifo/*`, `tb/*/script_stream*`);
   - exact cycle accounting (start cycle plus every delta, marker and end count equals each
-    record's event cycle), through saturation and overflow in the same cycle:
-    `unit/trace_path/*`, `tb/*/script_sat_overflow`;
-  - detection of injected violations with the right class on the pulse vector within two
-    cycles of the offending pins: 88 of 88 (100%, target 98%) over the random-injection
-    runs `tb/*/inject_*`, and 131 of 131 over every run that injects faults.
-- `make coverage`: 100.0% of the RTL's lines (801 of 801) and 99.7% of its branches (286
-  of 287; the one not taken is the saturation of the marker's drop count), and all 7
-  cover properties reached.
-- `make mutants`: 28 of 30 mutants killed; the two survivors are waived as equivalent
-  (m04 proved by eqy with `mutants/m04.eqy`, m27 argued in the table).
-- `make formal`: SymbiYosys proves the scoreboard's slot accounting
-  unbounded at SB_SIZE 1, 2 and 8 for each BYPASS mode; the same properties run in
-  simulation as `sva/apron_scoreboard_acct_sva.sv`.
+    record's event cycle), through saturation and overflow in the same cycle and on the
+    shared time axis (`unit/trace_path/*`, `tb/*/script_sat_overflow`,
+    `tb/default_ext/*`);
+  - detection of injected faults with the right class within two cycles: 14,720 of 15,329 fired faults (96.0%) over 65 runs on every parameter set, both pipelines and every fault kind, hard places included
+    (`tb/detection_table`, the table printed by `make test`; target 98%, missed: see
+    known issues);
+  - the RETIRE records of a clean run of every RV64I program (9 directed, 8 random) on
+    both pipelines equal the commit sequence of an independent ISS: 34 of 34 (`iss/*`).
+    The requirements name Spike's commit log, but Spike is not served by the package
+    registries this project can reach; QEMU's user-mode `qemu-riscv64` (Debian package
+    `qemu-user`, bare RV64I CPU, one instruction per translation block with its
+    per-instruction CPU-state log) stands in (`tests/iss/`).
+- `make formal`: unbounded proofs (abc pdr, or k-induction with proved lemmas where pdr
+  did not finish) of the scoreboard's slot accounting (SB_SIZE 1, 2, 8, each BYPASS);
+  arming (active only when ARMED or arming, FROZEN left only by disable, one end per
+  session, the freeze point); the packer (every cycle record written or counted, the
+  marker's count, END never dropped and always with tlast); the FIFO (level, no overflow
+  or underflow, order, at 2 to 33 entries and both record widths); the AXI4-Lite slave
+  with the register decode (one response per request, held until taken, SLVERR exactly
+  in the specification's cases); the stream slice. Each property also runs as concurrent
+  SVA in `sva/*_props_sva.sv` in the unit and top-level tests.
+- `make coverage`: 99.9% of the lines (1,453 of 1,454) and 99.4% of the branches
+  (520 of 523) of every block's RTL, no exclusions; not reached: the default arm of the
+  watch unit's SLOT_STATE read case and the saturation arms of the funnel's run count and
+  the packer's drop count. Test-plan cover points: 80 of 80; every cover property of
+  `sva/` (99) reached.
+- `make mutants`: 28 of 30 mutants killed; m04 and m27 survive and are proved equivalent
+  by eqy at the `apron_trace` top (default parameters).
+- Layout (the monitor's RTL of commit 71558e3, identical to this tree's; sky130hd, one 25 ns
+  clock, slow corner ss 100 C 1.60 V, fast corner ff -40 C 1.95 V):
+  - `make synth`, pre-layout, data pins only; "buffered" after fanout buffering alone:
+
+    | config | cells | area (um^2) | slow raw | slow buffered | fast raw | fast buffered |
+    | --- | --- | --- | --- | --- | --- | --- |
+    | default | 13,731 | 171,976 | +0.685 | +6.989 | +8.283 | +10.846 |
+    | largest | 27,046 | 404,205 | -6.959 | +5.630 | +7.000 | +10.473 |
+
+    (the largest's raw figure is one unbuffered 257-load enable net, which placement
+    buffers; its deepest logic is the same-cycle static-target add and compare into the
+    capture and freeze registers, +9.70 ns buffered at the slow corner).
+  - default configuration, routed: every net routed, 0 router DRC violations, 0 slew,
+    capacitance or fanout violations; slow corner setup +6.335 ns, hold +0.826 ns; fast
+    corner setup +10.635 ns, hold +0.238 ns; 20,763 cells, 46.9% utilisation. These come
+    from the flow's `finish` step run directly on a snapshot and read by
+    `flow/report.py pnr`, which `make pnr` calls; `make pnr` as one target has not run end
+    to end. The largest configuration is not closed (known issues).
+- Gate level (`make gate`, 2 passed): the default configuration's synthesized netlist
+  runs the top-level test `random_1_s3` (random faults, random tready) and matches the RTL
+  run exactly, and, started from X in Icarus with sky130's cell models and unit delays,
+  leaves reset with every control output known. Verilator runs the PDK's cell models with
+  the four primitives of `tests/gate/sky130_udp_verilator.v` in place of `primitives.v`:
+  with the stock primitives a flop's new value reaches the next flop within the same edge
+  in Verilator (seen on a three-flop chain).
+- CI time: `.ci/run` in a fresh clone with an empty HOME, restricted to two cores
+  (`taskset -c 0,1 .ci/run`, nproc 2): 38.4 minutes (2,302 s), partly beside a layout run
+  on the other cores.
+
+### Trace funnel (apron_funnel)
+
+- RTL, specification and tests as above: one input unit per source, a round-robin arbiter
+  framing runs with SOURCE records (type 8) and tlast, `m_axis_tid` on every beat, the
+  shared 64-bit timebase, registers with per-input counters behind the monitor's
+  AXI4-Lite slave. An input holds tready low in reset, so a monitor keeps or counts what
+  it could not send.
+- Tests: unit tests of the input unit, arbiter and timebase; a top-level testbench whose
+  SystemVerilog reference checks every output beat, tready, `ts_value`, counter, irq and
+  bus response at NUM_SOURCES 1, 3, 4 and 8 and both widths, with malformed records,
+  disabled sources, reset in operation and bus bad input; system tests of three monitors
+  driven by the core model through one funnel (exact cycle accounting on the shared axis,
+  back-pressure, a funnel reset while the monitors run) (`funnel/*`).
+- Measured by `make test` (`make funnel-figures` prints them): one record per cycle with
+  one busy source (20,000 records in 20,000 cycles at 3, 4 and 8 sources); SOURCE records
+  take 5.92% of the output beats with all sources busy at the HOLD default 16 (1,183 of
+  20,000; 1/17 = 5.88% is the floor), 17.2% with short sessions of 1 to 40 records, whose
+  tlast ends runs before HOLD.
+
+### Watchpoint trigger unit (apron_watch)
+
+- RTL, specification and tests as above: tap capture, the retire-PC queue, NUM_CMP
+  comparators over seven sources in masked-equal, in-range and out-of-range modes, slots
+  with AND pairs, hit counts and two-step sequences with windows, first-hit capture,
+  per-slot counters and irq behind the monitor's AXI4-Lite slave.
+- Tests: unit tests of the comparator (every source and mode at the range edges) and of
+  the queue (overflow and drain, the in-flight count at 255, reset in operation); a
+  top-level testbench whose C reference predicts every `trig_pulse`, `trig_out`, capture,
+  counter, irq and bus response on the core model's programs, at XLEN 32 and 64 and
+  NUM_CMP 1, 4 and 8, with random configurations, reset in operation and every SLVERR
+  case; a system test wiring `trig_out` into the monitor's `trig_in` that checks the
+  freeze and its END record at the predicted cycle (`watch/*`).
 
 ## Known issues
 
 Each failing test stays in the suite and is listed in `tests/known_failures.txt` too.
-No test fails today. Limits and weaknesses, each with its reason:
 
-- Not built yet: `make synth` and `make pnr` and the flow settings in `flow/`; no timing
-  figure has been measured by a make target.
-- Mutant m27 is waived by an argument, not a proof: its changed default of the oldest
-  entry's instr is read only behind old_valid at the top level.
-- A design review of the pre-layout netlist found long single-cycle paths at the largest
-  configuration: the completing entry's static-target adder and compare into the
-  violation registers, and the 32-entry FIFO read multiplexer into the stream register.
-  They are to be measured and restructured in RTL before layout.
-- The largest configuration's FIFO (32 x 257 bits) exceeds the flow's 4,096-bit memory
-  limit; the layout flow setting will need raising, with the reason beside it.
-- The comparison of the XLEN = 64 record stream with Spike's commit log is not done:
-  Spike is not served by Debian's package registry here, and no other ISS has been chosen.
+- Detection target missed: 96.0% (14,720 of 15,329 fired faults) is below the 98% target (`tb/detection_table`,
+  listed in `tests/known_failures.txt`). Every miss is a fault that the specification
+  leaves unseen: in the untracked mode after an overrun (RAW search paused, wrong-path
+  and lost writes of untracked completions accepted, static targets and stale memory
+  writes not checked, a further overrun not raised) or after FROZEN. The three-stage
+  core at BYPASS 2 stays untracked until the pipe drains, which is where the rate is
+  lowest. Outside those two situations every fired fault was detected.
+- The two-stage core's random fault mix leaves out the RAW fault (issuing behind a
+  waiting load); it runs as a directed test on each BYPASS build.
 - JALR targets are not checked (the monitor keeps no register values), so a wrong JALR
   redirect target is caught only if the fetch after it goes elsewhere.
-- A right-path completion with a destination but no writeback is not a violation class;
-  its retire record shows the missing write.
-- A memory request with nothing in flight, or by an untracked instruction, is not
-  checked.
+- A memory request with nothing in flight, or by an untracked instruction, is not checked.
 - The in-flight count saturates at 255, beyond which slot accounting is no longer exact
   (unreachable on a core that follows its own scoreboard).
-- Saturation of the 32-bit class counters and marker drop counts is not reached in
-  simulation.
+- Saturation of the 32-bit class counters, the marker drop counts and the funnel's and
+  watch unit's 32-bit counters, and of the watch unit's 16-bit hit count, is not reached
+  in simulation.
 - A three-stage core at full throughput with BYPASS 2 shows pipe_empty only at reset and at
   the end of a program, so a monitor reset or re-enable mid-program re-arms only there.
 - `apron_ram_1r1w` reads combinationally; a memory macro with a registered read would need
-  a prefetch stage in `apron_sync_fifo`.
+  a prefetch stage in `apron_sync_fifo` and in the funnel's input FIFO.
+- The funnel does not mark a type-8 record that arrives on an input (malformed, passed
+  on); it looks like a SOURCE record, so a consumer checks MALFORMED before trusting the
+  framing. After a funnel reset alone, each monitor's first record is not a START and is
+  counted malformed; the shared time jumps and the monitors' TS_STEP bits say so.
+- The watch unit's DMEM_WRITE source watches the storing instruction's PC: the tap
+  carries no data address.
+- Structure left as is: the "tracked right-path completion" decision is built in both
+  `apron_retire` and `apron_redirect_check` (with variants in `apron_scoreboard`), and
+  the watch unit's queue, capture stage and counters re-implement the monitor's in-flight
+  accounting, tap capture and timebase for itself; sharing them would mean new ports
+  between units and their tests.
+- The mutant proofs (m04, m27) hold at the default parameters only.
+- Layout of the largest configuration not closed after one attempt (CORE_UTILIZATION 40,
+  PLACE_DENSITY 0.60, HOLD_SLACK_MARGIN 0.15, flat synthesis): its detailed route, restarted
+  from the saved global route after an interruption, still had 38 violations at its 21st
+  repair iteration when this tree landed. Best figures: global route setup +4.189 ns and
+  hold +0.241 ns (worst over both corners), after clock-tree synthesis +5.066 ns and
+  +0.223 ns. Until it routes clean at both corners the monitor's release sign-off is
+  incomplete.
+- `make pnr` has not run end to end as one target, and `make gate` and `make synth` stay
+  outside the per-landing CI (about 5 to 8 minutes for `make gate` with its synthesis).
+- The two layout configurations' SDC files are identical copies.
