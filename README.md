@@ -170,7 +170,8 @@ Every target below ran on this tree; figures name the target that measured them.
   in Verilator (seen on a three-flop chain).
 - CI time: `.ci/run` in a fresh clone with an empty HOME, restricted to two cores
   (`taskset -c 0,1 .ci/run`, nproc 2): 38.4 minutes (2,302 s), partly beside a layout run
-  on the other cores.
+  on the other cores; on all eight cores (`.ci/run`, nproc 8, the layout paused): 11.3
+  minutes (679 s). Both closed with `679 passed, 0 failed`.
 
 ### Trace funnel (apron_funnel)
 
@@ -241,7 +242,11 @@ Each failing test stays in the suite and is listed in `tests/known_failures.txt`
   the watch unit's queue, capture stage and counters re-implement the monitor's in-flight
   accounting, tap capture and timebase for itself; sharing them would mean new ports
   between units and their tests.
-- The mutant proofs (m04, m27) hold at the default parameters only.
+- The mutant proofs (m04, m27) hold at the default parameters only, and the mutant table
+  covers the monitor's units only.
+- The funnel's and the watch unit's control properties (run framing, per-source order, the
+  queue's count, a slot never firing while disabled) are bound SVA checked in simulation;
+  they are not proved in `make formal`.
 - Layout of the largest configuration not closed after one attempt (CORE_UTILIZATION 40,
   PLACE_DENSITY 0.60, HOLD_SLACK_MARGIN 0.15, flat synthesis): its detailed route, restarted
   from the saved global route after an interruption, still had 38 violations at its 21st
