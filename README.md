@@ -170,7 +170,7 @@ Every target below ran on this tree; figures name the target that measured them.
   in Verilator (seen on a three-flop chain).
 - CI time: `.ci/run` in a fresh clone with an empty HOME, restricted to two cores
   (`taskset -c 0,1 .ci/run`, nproc 2): 38.4 minutes (2,302 s), partly beside a layout run
-  on the other cores; on all eight cores (`.ci/run`, nproc 8, the layout paused): 11.3
+  on the other cores; on all eight cores (`.ci/run`, nproc 8, nothing else running): 11.3
   minutes (679 s). Both closed with `679 passed, 0 failed`.
 
 ### Trace funnel (apron_funnel)
@@ -249,8 +249,8 @@ Each failing test stays in the suite and is listed in `tests/known_failures.txt`
   they are not proved in `make formal`.
 - Layout of the largest configuration not closed after one attempt (CORE_UTILIZATION 40,
   PLACE_DENSITY 0.60, HOLD_SLACK_MARGIN 0.15, flat synthesis): its detailed route, restarted
-  from the saved global route after an interruption, still had 38 violations at its 21st
-  repair iteration when this tree landed. Best figures: global route setup +4.189 ns and
+  from the saved global route after an interruption, stopped unfinished at its 21st repair
+  iteration with 38 violations left. Best figures: global route setup +4.189 ns and
   hold +0.241 ns (worst over both corners), after clock-tree synthesis +5.066 ns and
   +0.223 ns. Until it routes clean at both corners the monitor's release sign-off is
   incomplete.
