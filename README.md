@@ -121,8 +121,8 @@ there); figures name the target that measured them.
     `tb/default_ext/*`);
   - detection of injected faults with the right class within two cycles: 14,720 of
     15,329 fired faults (96.0%) over 65 runs on every parameter set, both pipelines and
-    every fault kind, hard places included (`tb/detection_table`, the table printed by `make test`; target 98%, missed: see
-    known issues);
+    every fault kind, hard places included (`tb/detection_table`, the table printed by
+    `make test`; target 98%, missed: see known issues);
   - the RETIRE records of a clean run of every RV64I program (9 directed, 8 random) on
     both pipelines equal the commit sequence of an independent ISS: 34 of 34 (`iss/*`).
     The requirements name Spike's commit log, but Spike is not served by the package
@@ -213,8 +213,8 @@ there); figures name the target that measured them.
 Each failing test stays in the suite and is listed in `tests/known_failures.txt` too.
 
 - Detection target missed: 96.0% (14,720 of 15,329 fired faults) is below the 98%
-  target (`tb/detection_table`, listed in `tests/known_failures.txt`). Every miss is a fault that the specification
-  leaves unseen: in the untracked mode after an overrun (RAW search paused, wrong-path
+  target (`tb/detection_table`, listed in `tests/known_failures.txt`). Every miss is a
+  fault that the specification leaves unseen: in the untracked mode after an overrun (RAW search paused, wrong-path
   and lost writes of untracked completions accepted, static targets and stale memory
   writes not checked, a further overrun not raised) or after FROZEN. The three-stage
   core at BYPASS 2 stays untracked until the pipe drains, which is where the rate is
