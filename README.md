@@ -214,11 +214,12 @@ Each failing test stays in the suite and is listed in `tests/known_failures.txt`
 
 - Detection target missed: 96.0% (14,720 of 15,329 fired faults) is below the 98%
   target (`tb/detection_table`, listed in `tests/known_failures.txt`). Every miss is a
-  fault that the specification leaves unseen: in the untracked mode after an overrun (RAW search paused, wrong-path
-  and lost writes of untracked completions accepted, static targets and stale memory
-  writes not checked, a further overrun not raised) or after FROZEN. The three-stage
-  core at BYPASS 2 stays untracked until the pipe drains, which is where the rate is
-  lowest. Outside those two situations every fired fault was detected.
+  fault that the specification leaves unseen: in the untracked mode after an overrun
+  (RAW search paused, wrong-path and lost writes of untracked completions accepted,
+  static targets and stale memory writes not checked, a further overrun not raised) or
+  after FROZEN. The three-stage core at BYPASS 2 stays untracked until the pipe drains,
+  which is where the rate is lowest. Outside those two situations every fired fault was
+  detected.
 - The two-stage core's random fault mix leaves out the RAW fault (issuing behind a
   waiting load); it runs as a directed test on each BYPASS build.
 - JALR targets are not checked (the monitor keeps no register values), so a wrong JALR
