@@ -11,5 +11,8 @@ include $(dir $(DESIGN_CONFIG))../common.mk
 # flow's default 4,096-bit limit, so the limit is raised to exactly that size.
 export SYNTH_MEMORY_MAX_BITS = 8481
 
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.60
+# At 40% utilisation and 0.60 density the detailed route stalled with met3 spacing
+# violations left; the block has about 900 pins and twice the default's cells, so it is
+# given more area and spread placement.
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.50
