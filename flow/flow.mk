@@ -13,7 +13,10 @@ FLOW_TIMEOUT ?= 14400
 PYTHON       ?= python3
 
 # $(call flow_make,config): the flow's make for one configuration (abc needs a short TMPDIR).
-flow_make = TMPDIR=/tmp timeout $(FLOW_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow's own make runs serially (-j1): under a parallel make it asks for
+# 2_1_floorplan.sdc before the floorplan step that writes it. Each step is multi-threaded
+# by NUM_CORES instead.
+flow_make = TMPDIR=/tmp timeout $(FLOW_TIMEOUT) $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/flow/$(1)/config.mk WORK_HOME=$(FLOW_WORK)/$(1) APRON_ROOT=$(abspath $(FLOW_TREE)) \
   $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))
 
