@@ -20,6 +20,9 @@ UNIT_VFLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 # result, for `make coverage` to merge (coverage/coverage.mk).
 COV_VFLAGS := --coverage-line --coverage-user coverage/testbench.vlt
 RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+1
+# A test build keeps its executable alone: Verilator's precompiled headers, objects and
+# libraries take about 170 MB a build, some 20 GB over the whole suite and its mutants.
+VPRUNE     = find $(1) -type f \( -name '*.gch' -o -name '*.o' -o -name '*.a' -o -name '*.cpp' \) -delete
 
 RTL_FILES := $(sort $(wildcard rtl/*.v))
 SVA_FILES := $(sort $(wildcard sva/*.sv))
@@ -64,7 +67,7 @@ $(RESULTS)/unit/%.result: tests/unit/%.f $(RTL_FILES) $(SVA_FILES) $(wildcard te
 	dat=$(@:.result=.dat); rm -f $$dat; \
 	if ! $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(UNIT_VFLAGS) -f $< -Mdir $$obj -o Vtb > $$log 2>&1; then \
 	  echo "FAIL build error" > $@; \
-	elif timeout $(TEST_TIMEOUT) $$obj/Vtb $(RUNFLAGS) $$plus +verilator+coverage+file+$$dat >> $$log 2>&1 \
+	elif $(call VPRUNE,$$obj); timeout $(TEST_TIMEOUT) $$obj/Vtb $(RUNFLAGS) $$plus +verilator+coverage+file+$$dat >> $$log 2>&1 \
 	     && grep -q "TEST PASSED" $$log; then \
 	  echo PASS > $@; \
 	else \

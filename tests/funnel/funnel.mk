@@ -30,7 +30,7 @@ $(FUNNEL_BUILD)/%/build.status: $(FUNNEL_RTL) $(FUNNEL_SVA) $(FUNNEL_TB_SV) $(FU
 	@log=$(@D)/build.log; rm -f $@ $(@D)/Vtb_funnel; \
 	if $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(FUNNEL_VFLAGS) $(FUNNEL_PARAMS_$*) --top-module tb_funnel \
 	     -Mdir $(@D)/obj -o Vtb_funnel $(FUNNEL_RTL) $(FUNNEL_SVA) $(FUNNEL_TB_SV) > $$log 2>&1 \
-	   && cp $(@D)/obj/Vtb_funnel $(@D)/Vtb_funnel; then \
+	   && cp $(@D)/obj/Vtb_funnel $(@D)/Vtb_funnel && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \
 	else \
 	  echo FAIL > $@; \
@@ -102,7 +102,7 @@ $(FUNNEL_SYS_DIR)/build.status: $(FUNNEL_SYS_RTL) $(SVA_FILES) $(FUNNEL_DIR)/tb_
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(FUNNEL_SYS_C:.c=.o))); } > $$log 2>&1 \
 	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(FUNNEL_VFLAGS) --top-module tb_funnel_system -Mdir $(@D)/obj \
 	        -o Vtb_funnel_system $(FUNNEL_SYS_RTL) $(SVA_FILES) $(FUNNEL_DIR)/tb_funnel_system.sv $$lib >> $$log 2>&1 \
-	   && cp $(@D)/obj/Vtb_funnel_system $(@D)/Vtb_funnel_system; then \
+	   && cp $(@D)/obj/Vtb_funnel_system $(@D)/Vtb_funnel_system && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \
 	else \
 	  echo FAIL > $@; \

@@ -48,7 +48,7 @@ $(TB_BUILD)/%/build.status: $(RTL_FILES) $(SVA_FILES) $(TB_SV) $(TB_C) $(TB_H) $
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(TB_C:.c=.o))); } > $$log 2>&1 \
 	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(TB_VFLAGS) $(TB_PARAMS_$*) --top-module tb_top -Mdir $(@D)/obj -o Vtb_top \
 	        $(RTL_FILES) $(SVA_FILES) $(TB_SV) $$lib >> $$log 2>&1 \
-	   && cp $(@D)/obj/Vtb_top $(@D)/Vtb_top; then \
+	   && cp $(@D)/obj/Vtb_top $(@D)/Vtb_top && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \
 	else \
 	  echo FAIL > $@; \

@@ -37,7 +37,7 @@ $(WATCH_BUILD)/%/build.status: $(WATCH_RTL) $(WATCH_SVA) $(WATCH_DIR)/tb_watch.s
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(WATCH_C:.c=.o))); } > $$log 2>&1 \
 	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(WATCH_VFLAGS) $(WATCH_PARAMS_$*) --top-module tb_watch -Mdir $(@D)/obj \
 	        -o Vtb_watch $(WATCH_RTL) $(WATCH_SVA) $(WATCH_DIR)/tb_watch.sv $$lib >> $$log 2>&1 \
-	   && cp $(@D)/obj/Vtb_watch $(@D)/Vtb_watch; then \
+	   && cp $(@D)/obj/Vtb_watch $(@D)/Vtb_watch && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \
 	else \
 	  echo FAIL > $@; \
@@ -113,7 +113,7 @@ $(WATCH_SYS_DIR)/build.status: $(WATCH_SYS_RTL) $(WATCH_SYS_SVA) $(WATCH_DIR)/tb
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(WATCH_SYS_C:.c=.o))); } > $$log 2>&1 \
 	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(WATCH_VFLAGS) --top-module tb_watch_system -Mdir $(@D)/obj \
 	        -o Vtb_watch_system $(WATCH_SYS_RTL) $(WATCH_SYS_SVA) $(WATCH_DIR)/tb_watch_system.sv $$lib >> $$log 2>&1 \
-	   && cp $(@D)/obj/Vtb_watch_system $(@D)/Vtb_watch_system; then \
+	   && cp $(@D)/obj/Vtb_watch_system $(@D)/Vtb_watch_system && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \
 	else \
 	  echo FAIL > $@; \
