@@ -1,15 +1,24 @@
-# Settings shared by every layout configuration of apron_trace on sky130hd; each
-# <config>/config.mk includes this file after setting its parameters.
+# Settings shared by every layout configuration on sky130hd, of every block; each
+# <config>/config.mk sets DESIGN_NAME (the block's top: apron_trace, apron_funnel or
+# apron_watch) and its parameters, then includes this file.
 # APRON_ROOT is the tree whose rtl/ is laid out: the repository by default, or a snapshot.
 APRON_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/../..)
+APRON_FLOW_DIR := $(abspath $(dir $(DESIGN_CONFIG))..)
 
-export PLATFORM    = sky130hd
-export DESIGN_NAME = apron_trace
+ifeq ($(strip $(DESIGN_NAME)),)
+  $(error $(DESIGN_CONFIG) sets no DESIGN_NAME)
+endif
 
-# The design's own file list names the sources; its include folder is rtl/.
-export VERILOG_FILES = $(addprefix $(APRON_ROOT)/,$(shell grep -E '^rtl/.*\.v$$' $(APRON_ROOT)/rtl/apron_trace.f))
+export PLATFORM = sky130hd
+
+# The block's own file list (rtl/<top>.f) names its sources; its include folder is rtl/.
+export VERILOG_FILES := $(addprefix $(APRON_ROOT)/,$(shell grep -E '^rtl/.*\.v$$' $(APRON_ROOT)/rtl/$(DESIGN_NAME).f))
+ifeq ($(strip $(VERILOG_FILES)),)
+  $(error no sources listed in $(APRON_ROOT)/rtl/$(DESIGN_NAME).f)
+endif
 export VERILOG_INCLUDE_DIRS = $(APRON_ROOT)/rtl
-export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG)))/constraint.sdc
+# One constraint file per block (flow/<top>.sdc), shared by that block's configurations.
+export SDC_FILE = $(APRON_FLOW_DIR)/$(DESIGN_NAME).sdc
 
 # slang reads the Verilog-2005 sources like the lint; -noabc keeps yosys' coarse synthesis
 # from mapping adders to ripple chains before the flow's own ABC and Kogge-Stone mapping.
@@ -34,4 +43,4 @@ export HOLD_SLACK_MARGIN ?= 0.15
 export TNS_END_PERCENT = 100
 
 # Per-corner setup and hold slack of the routed, extracted design (reports/.../6_signoff.rpt).
-export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))../signoff_report.tcl)
+export POST_FINAL_REPORT_TCL = $(APRON_FLOW_DIR)/signoff_report.tcl

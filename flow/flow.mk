@@ -1,11 +1,20 @@
-# Layout flow of apron_trace on OpenROAD-flow-scripts (sky130hd), included by the Makefile:
-# make synth (synthesis and pre-layout timing of every flow/<config>/), make pnr (to a routed,
-# extracted design with per-corner sign-off figures; -j2 lays out both at once), make gate
-# (the default configuration's netlist in simulation, tests/gate/). Flow outputs go to
-# $(BUILD)/flow/<config>/ (the flow's WORK_HOME), never into the tree.
+# Layout flow of each block on OpenROAD-flow-scripts (sky130hd), included by the Makefile:
+# make synth (synthesis and pre-layout timing of each flow/<config>/), make pnr (to a
+# routed, extracted design with per-corner sign-off figures; -j2 lays out two
+# configurations at once), make gate (the monitor's default netlist in simulation,
+# tests/gate/). One flow per configuration, its outputs in $(BUILD)/flow/<config>/ (the
+# flow's WORK_HOME), never in the tree. synth-<config> and pnr-<config> run one
+# configuration; FLOW_CONFIGS="..." names the ones that synth and pnr run and report (all
+# by default); synth-report and pnr-report only read the reports of FLOW_CONFIGS.
 
 FLOW_HOME    ?= /opt/orfs/flow
-FLOW_CONFIGS := default largest
+# The monitor (apron_trace) at its default and largest parameters, the trace funnel
+# (apron_funnel) and the watch unit (apron_watch) at their defaults.
+FLOW_ALL_CONFIGS := default largest funnel_default watch_default
+FLOW_CONFIGS ?= $(FLOW_ALL_CONFIGS)
+ifneq ($(filter-out $(FLOW_ALL_CONFIGS),$(FLOW_CONFIGS)),)
+  $(error unknown layout configuration(s) $(filter-out $(FLOW_ALL_CONFIGS),$(FLOW_CONFIGS)) in FLOW_CONFIGS)
+endif
 FLOW_WORK    := $(abspath $(BUILD))/flow
 # The tree whose rtl/ is laid out; a snapshot outside the repository may be named instead.
 FLOW_TREE    ?= $(CURDIR)
@@ -20,26 +29,41 @@ flow_make = TMPDIR=/tmp timeout $(FLOW_TIMEOUT) $(MAKE) -j1 --no-print-directory
   DESIGN_CONFIG=$(CURDIR)/flow/$(1)/config.mk WORK_HOME=$(FLOW_WORK)/$(1) APRON_ROOT=$(abspath $(FLOW_TREE)) \
   $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))
 
-.PHONY: synth pnr $(FLOW_CONFIGS:%=synth-%) $(FLOW_CONFIGS:%=pnr-%)
+# $(call flow_design,config): the flow's own DESIGN_NAME and DESIGN_NICKNAME of a
+# configuration, into <config>/design.txt, where the report finds its reports and top.
+flow_design = $(call flow_make,$(1)) print-DESIGN_NAME print-DESIGN_NICKNAME > $(FLOW_WORK)/$(1)/design.txt
+
+.PHONY: synth pnr synth-report pnr-report $(FLOW_ALL_CONFIGS:%=synth-%) $(FLOW_ALL_CONFIGS:%=pnr-%)
 
 # Each step leaves <step>.status (PASS or FAIL) and <step>.log; the report fails on a FAIL.
 synth: $(FLOW_CONFIGS:%=synth-%)
 	@$(PYTHON) flow/report.py synth $(FLOW_WORK) $(FLOW_CONFIGS)
 
-$(FLOW_CONFIGS:%=synth-%): synth-%:
-	@mkdir -p $(FLOW_WORK)/$*; rm -f $(FLOW_WORK)/$*/synth.status
+# The report targets write design.txt from the configurations as they are now, so they
+# also read a build made before design.txt existed.
+synth-report:
+	@$(foreach config,$(FLOW_CONFIGS),mkdir -p $(FLOW_WORK)/$(config) && $(call flow_design,$(config)) || true;)
+	@$(PYTHON) flow/report.py synth $(FLOW_WORK) $(FLOW_CONFIGS)
+
+$(FLOW_ALL_CONFIGS:%=synth-%): synth-%:
+	@mkdir -p $(FLOW_WORK)/$*; rm -f $(FLOW_WORK)/$*/synth.status $(FLOW_WORK)/$*/design.txt
 	@echo "synth $*: flow synthesis and pre-layout timing, log $(FLOW_WORK)/$*/synth.log"
-	@if { $(call flow_make,$*) synth \
+	@if { $(call flow_design,$*) \
+	      && $(call flow_make,$*) synth \
 	      && $(call flow_make,$*) run RUN_SCRIPT=$(CURDIR)/flow/prelayout_sta.tcl RUN_LOG_NAME_STEM=prelayout_sta; \
 	    } > $(FLOW_WORK)/$*/synth.log 2>&1; then echo PASS; else echo FAIL; fi > $(FLOW_WORK)/$*/synth.status
 
 pnr: $(FLOW_CONFIGS:%=pnr-%)
 	@$(PYTHON) flow/report.py pnr $(FLOW_WORK) $(FLOW_CONFIGS)
 
-$(FLOW_CONFIGS:%=pnr-%): pnr-%:
-	@mkdir -p $(FLOW_WORK)/$*; rm -f $(FLOW_WORK)/$*/pnr.status
+pnr-report:
+	@$(foreach config,$(FLOW_CONFIGS),mkdir -p $(FLOW_WORK)/$(config) && $(call flow_design,$(config)) || true;)
+	@$(PYTHON) flow/report.py pnr $(FLOW_WORK) $(FLOW_CONFIGS)
+
+$(FLOW_ALL_CONFIGS:%=pnr-%): pnr-%:
+	@mkdir -p $(FLOW_WORK)/$*; rm -f $(FLOW_WORK)/$*/pnr.status $(FLOW_WORK)/$*/design.txt
 	@echo "pnr $*: flow to the routed design and its final report, log $(FLOW_WORK)/$*/pnr.log"
-	@if $(call flow_make,$*) finish > $(FLOW_WORK)/$*/pnr.log 2>&1; \
+	@if { $(call flow_design,$*) && $(call flow_make,$*) finish; } > $(FLOW_WORK)/$*/pnr.log 2>&1; \
 	then echo PASS; else echo FAIL; fi > $(FLOW_WORK)/$*/pnr.status
 
 include tests/gate/gate.mk

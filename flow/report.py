@@ -2,7 +2,9 @@
 """Reads the layout flow's reports and prints each figure with its configuration and corner.
 
 usage: report.py synth|pnr WORK_DIR CONFIG...   (WORK_DIR/<config> is one flow's WORK_HOME)
-A missing report, an unparsed line, a failed step or a figure out of bounds is a failure.
+Each configuration's top and nickname come from WORK_DIR/<config>/design.txt, the flow's own
+values written by the step. A missing report, an unparsed line, a failed step or a figure
+out of bounds is a failure.
 """
 import json
 import re
@@ -61,14 +63,35 @@ def check_setup_clean(config, path):
         fail(config, f"unconstrained ports or end points, see {path}")
 
 
-def synth(config, work, reports):
+def design(config, work):
+    """The flow's DESIGN_NAME and DESIGN_NICKNAME of a configuration, or None."""
+    path = f"{work}/design.txt"
+    text = read(config, path)
+    values = {}
+    if text is None:
+        return None
+    for line in text.splitlines():
+        match = re.fullmatch(r"(DESIGN_NAME|DESIGN_NICKNAME): (\w+)", line.strip())
+        if not match:
+            fail(config, f"unparsed line in {path}: {line!r}")
+            continue
+        values[match.group(1)] = match.group(2)
+    for key in ("DESIGN_NAME", "DESIGN_NICKNAME"):
+        if key not in values:
+            fail(config, f"no {key} in {path}")
+            return None
+    return values["DESIGN_NAME"], values["DESIGN_NICKNAME"]
+
+
+def synth(config, work, reports, top):
     step_passed(config, work, "synth")
     stat_path = f"{reports}/synth_stat.txt"
     stat = read(config, stat_path)
     if stat is not None:
         cells = re.findall(r"^\s*(\d+)\s+\S+\s+cells\s*$", stat, re.M)
-        area = re.findall(r"Chip area for module '\\apron_trace':\s*([\d.]+)", stat)
+        area = re.findall(r"Chip area for module '\\" + re.escape(top) + r"':\s*([\d.]+)", stat)
         if cells and area:
+            print(f"synth {config}: top {top}")
             print(f"synth {config}: cells {int(cells[-1])}")
             print(f"synth {config}: area_um2 {float(area[-1]):.1f}")
         else:
@@ -86,8 +109,9 @@ def synth(config, work, reports):
     check_setup_clean(config, f"{reports}/prelayout_check_setup.rpt")
 
 
-def pnr(config, work, reports, logs):
+def pnr(config, work, reports, logs, top):
     step_passed(config, work, "pnr")
+    print(f"pnr {config}: top {top}")
     signoff_path = f"{reports}/6_signoff.rpt"
     values = figures(config, signoff_path,
                      r"(?P<key>\w+?)(?: (?P<corner>slow|fast))? (?P<value>-?[\d.]+)")
@@ -142,11 +166,16 @@ def main():
     stage, work_dir = sys.argv[1], sys.argv[2]
     for config in sys.argv[3:]:
         work = f"{work_dir}/{config}"
-        design = f"sky130hd/apron_trace_{config}/base"
+        names = design(config, work)
+        if names is None:
+            step_passed(config, work, stage)
+            continue
+        top, nickname = names
+        flow_dir = f"sky130hd/{nickname}/base"
         if stage == "synth":
-            synth(config, work, f"{work}/reports/{design}")
+            synth(config, work, f"{work}/reports/{flow_dir}", top)
         else:
-            pnr(config, work, f"{work}/reports/{design}", f"{work}/logs/{design}")
+            pnr(config, work, f"{work}/reports/{flow_dir}", f"{work}/logs/{flow_dir}", top)
     print(f"{stage}: {'FAILED, ' + str(len(failures)) + ' problem(s)' if failures else 'all figures read, all checks met'}")
     sys.exit(1 if failures else 0)
 

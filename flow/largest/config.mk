@@ -1,4 +1,5 @@
 # apron_trace layout, largest configuration: every parameter at its largest legal value.
+export DESIGN_NAME = apron_trace
 export DESIGN_NICKNAME = apron_trace_largest
 export VERILOG_TOP_PARAMS = XLEN 64 NREGS 32 SB_SIZE 8 EPOCH_W 4 BYPASS 2 REDIRECT_LAT 3 \
                             TDATA_WIDTH 256 FIFO_DEPTH 32 EXT_TIMEBASE 1

@@ -9,9 +9,12 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # - Core tap pins (0.30): launched by the core's pipeline flops; the fire and kill pins
 #   also pass the core's stall and kill gating, so clock-to-Q plus a few gates and the
 #   route to the monitor take up to 30% of the cycle.
-# - ts_value, trig_in (0.30): the shared time comes from the system timebase's counter flops
-#   and the cross-trigger from another block's trigger flop (a watchpoint unit or another
-#   monitor), both in this clock domain; clock-to-Q and the route: like a tap pin.
+# - trig_in (0.30): the cross-trigger comes from another block's trigger flop (a watchpoint
+#   unit or another monitor) in this clock domain; clock-to-Q and the route: like a tap pin.
+# - ts_value (0.50): the shared time of the trace funnel, which leaves reset through one
+#   gate from rst_n (see its specification, "Shared timebase"): rst_n's 30% plus that
+#   gate and the route to up to eight monitors. The monitor loads ts_value straight into
+#   its capture-stage register, so half of the cycle is ample on this side.
 # - rst_n (0.30): a synchronous data pin, driven by the system's reset synchronizer flop
 #   in this clock domain plus its distribution outside the monitor; timed like a tap pin.
 # - AXI4-Lite and AXI4-Stream inputs (0.50): they come from the interconnect, whose
@@ -19,35 +22,44 @@ create_clock -name clk -period $clk_period [get_ports clk]
 #   the monitor, so half of the cycle is spent on the far side.
 # - AXI4-Lite and AXI4-Stream outputs (0.50): the interconnect consumes them in the same
 #   kind of combinational decode and multiplexing before its own flops.
-# - violation_pulse, irq, trigger (0.30): they enter the core's interrupt, debug-trigger
-#   and trace-control flops through a few gates and the route back to the core.
-set core_side_fraction 0.30
-set bus_side_fraction  0.50
+# - violation_pulse, irq (0.30): they enter the core's interrupt, debug-trigger and
+#   trace-control flops through a few gates and the route back to the core.
+# - trigger (0.70): besides the core's debug logic it may drive another monitor's trig_in,
+#   which takes it at 30% of the cycle, so it must leave by then (it is a flop's output).
+set core_side_fraction     0.30
+set bus_side_fraction      0.50
+set timebase_fraction      0.50
+set cross_trigger_fraction 0.70
 
-set tap_inputs  [get_ports {tap_* ts_value* trig_in}]
+set tap_inputs  [get_ports {tap_* trig_in}]
+set timebase_inputs [get_ports {ts_value*}]
 set bus_inputs  [get_ports {s_axil_awvalid s_axil_awaddr* s_axil_awprot* s_axil_wvalid \
                             s_axil_wdata* s_axil_wstrb* s_axil_bready s_axil_arvalid \
                             s_axil_araddr* s_axil_arprot* s_axil_rready m_axis_tready}]
 set bus_outputs [get_ports {s_axil_awready s_axil_wready s_axil_bvalid s_axil_bresp* \
                             s_axil_arready s_axil_rvalid s_axil_rdata* s_axil_rresp* \
                             m_axis_tvalid m_axis_tdata* m_axis_tlast}]
-set core_outputs [get_ports {violation_pulse* irq trigger}]
+set core_outputs [get_ports {violation_pulse* irq}]
+set trigger_outputs [get_ports {trigger}]
 
 set_input_delay  [expr {$clk_period * $core_side_fraction}] -clock clk $tap_inputs
+set_input_delay  [expr {$clk_period * $timebase_fraction}]  -clock clk $timebase_inputs
 set_input_delay  [expr {$clk_period * $core_side_fraction}] -clock clk [get_ports rst_n]
 set_input_delay  [expr {$clk_period * $bus_side_fraction}]  -clock clk $bus_inputs
 set_output_delay [expr {$clk_period * $bus_side_fraction}]  -clock clk $bus_outputs
 set_output_delay [expr {$clk_period * $core_side_fraction}] -clock clk $core_outputs
+set_output_delay [expr {$clk_period * $cross_trigger_fraction}] -clock clk $trigger_outputs
 
 # A port outside every group (a new port, say) stops the flow instead of going untimed.
 set grouped_ports {}
-foreach port [concat $tap_inputs [get_ports rst_n] $bus_inputs $bus_outputs $core_outputs] {
+foreach port [concat $tap_inputs $timebase_inputs [get_ports rst_n] $bus_inputs $bus_outputs \
+                $core_outputs $trigger_outputs] {
   lappend grouped_ports [get_full_name $port]
 }
 foreach port [get_ports *] {
   set port_name [get_full_name $port]
   if {$port_name ne "clk" && [lsearch -exact $grouped_ports $port_name] < 0} {
-    error "constraint.sdc: port $port_name is in no delay group"
+    error "apron_trace.sdc: port $port_name is in no delay group"
   }
 }
 
