@@ -40,7 +40,8 @@ def read_points(path):
     """Branch arms and cover properties of the merged data.
 
     branches[file][(line, column, arm)] = hits, reached if any instance or parameter set
-    reached it; covers[(file, line, name)] = hits summed over instances.
+    reached it; covers[(file, line, name)] = hits summed over instances; named[(file, name)] =
+    hits by the point's hierarchical name.
     """
     branches = collections.defaultdict(dict)
     covers = collections.OrderedDict()
@@ -57,9 +58,11 @@ def read_points(path):
             if fields.get("t") == "user" or fields.get("page", "").startswith("v_user"):
                 key = (source, line, arm)
                 covers[key] = covers.get(key, 0) + int(hits)
-                # The point's name: its label with the generate blocks around it inside the
-                # checker instance (the last instance of the hierarchy), e.g. g_bypass0.c_raw_s2.
-                name = fields.get("h", "").split(".")[-1].replace("__DOT__", ".") or arm
+                # The point's hierarchical name, generate blocks and instances alike joined by
+                # dots. Without per-instance coverage a build writes one point per cover property,
+                # summed over every instance, under the hierarchies' common start and end with a
+                # "*" where they differ, e.g. tb.g_mon[*].u_mon.u_trace_cover.c_arm_armed_off.
+                name = fields.get("h", "").replace("__DOT__", ".") or arm
                 named[(source, name)] = named.get((source, name), 0) + int(hits)
             elif arm in BRANCH_ARMS:
                 key = (line, int(fields.get("n", 0)), arm)
@@ -68,7 +71,7 @@ def read_points(path):
 
 
 def read_cover_points(path, errors):
-    """The test plan's cover points, one a line as FILE NAME (NAME as read_points names it)."""
+    """The test plan's cover points, one a line as FILE NAME (NAME the end of the point's name)."""
     points = []
     with open(path, encoding="utf-8") as listing:
         for number, text in enumerate(listing, 1):
@@ -104,6 +107,11 @@ def read_exclusions(path, errors):
             exclusions.append((os.path.normpath(parts[0]), int(parts[1]), arm, reason.strip(),
                                f"{path}:{number}"))
     return exclusions
+
+
+def names_point(plan_name, name):
+    """A listed NAME stands for the points whose hierarchical name is NAME or ends in .NAME."""
+    return name == plan_name or name.endswith("." + plan_name)
 
 
 @functools.lru_cache(maxsize=None)
@@ -218,10 +226,35 @@ def main():
     for source, line, arm, reason, _ in exclusions:
         out.append(f"  {source}:{line}{':' + arm if arm else ''}  {reason}")
 
+    # Each cover property of a listed file must fall to exactly one listed point; a point's hits
+    # are summed over the builds and testbenches it was reached in.
+    plan_sources = {source for source, _ in plan_points}
+    plan_hits = dict.fromkeys(plan_points)
+    unlisted = []
+    for (source, name), hits in named_points.items():
+        if source not in plan_sources:
+            continue
+        matched = [point for point in plan_points
+                   if point[0] == source and names_point(point[1], name)]
+        if len(matched) == 1:
+            plan_hits[matched[0]] = (plan_hits[matched[0]] or 0) + hits
+            continue
+        if matched:
+            unlisted.append(f"  {source} {name}: stands for more than one listed point")
+            errors.append(f"cover property {name} ({source}) matches "
+                          f"{', '.join(point[1] for point in matched)} in {args.cover_points}")
+            continue
+        combined = ""
+        if "*" in name:
+            combined = (" (a build held it at places its name no longer tells apart: "
+                        "their hits are summed)")
+        unlisted.append(f"  {source} {name}: a cover property not in the list{combined}")
+        errors.append(f"cover property {name} ({source}) is not in {args.cover_points}{combined}")
+
     plan_reached = 0
     plan_missing = []
     for source, name in plan_points:
-        hits = named_points.get((source, name))
+        hits = plan_hits[(source, name)]
         if hits is None:
             plan_missing.append(f"  {source} {name}: absent (no such cover property was built)")
             errors.append(f"test-plan cover point {name} ({source}) is absent")
@@ -234,11 +267,7 @@ def main():
     out.append(f"test-plan cover points ({args.cover_points}) reached: {plan_reached} of "
                f"{len(plan_points)}")
     out += plan_missing
-    for (source, name), hits in named_points.items():
-        if any(source == plan_source for plan_source, _ in plan_points) and \
-                (source, name) not in plan_points:
-            out.append(f"  {source} {name}: a cover property not in the list")
-            errors.append(f"cover property {name} ({source}) is not in {args.cover_points}")
+    out += unlisted
 
     reached = sum(1 for hits in cover_points.values() if hits)
     out.append("")

@@ -4,9 +4,10 @@ apron-trace: test plan
 
 The cover points the test suite must reach, beside the line and branch figures of
 ``make coverage``. Each point is a cover property of the checker
-``sva/apron_trace_cover.sv``, bound to ``apron_trace``, and is listed by name in
+``sva/apron_trace_cover.sv``, bound to ``apron_trace``, or of the class points' module
+``sva/apron_trace_class_cover.sv`` that it instances, and is listed by name in
 ``coverage/cover_points.txt``. ``make coverage`` fails when a listed point is absent from
-the merged coverage data or was never reached, and when the checker holds a point that is
+the merged coverage data or was never reached, and when either file holds a point that is
 not listed.
 
 .. contents::
@@ -21,9 +22,12 @@ Counting
 * **Pipeline.** The top-level runs that drive the tap from the core model name its pipeline
   with ``+stages=2`` or ``+stages=3``; the checker reads the same plusarg. Runs of
   hand-written tap sequences (``+test=script``) pass none and count for neither pipeline.
-* **BYPASS** is a parameter: the class points sit in the generate blocks ``g_bypass0``,
-  ``g_bypass1`` and ``g_bypass2``, so that the point's name carries the mode and only a
-  build at that mode has them.
+* **BYPASS** is a parameter: the checker holds its one instance ``u_class_cover`` of the
+  class points in the generate block ``g_bypass0``, ``g_bypass1`` or ``g_bypass2``, so that
+  the point's name carries the mode and only a build at that mode has them. Verilator sums
+  a cover property over every instance of its module in a build, under one name; the mode
+  stays in it because no build holds monitors of two modes (one that did would fail
+  ``make coverage`` on the combined name).
 * A class is reached when it is in the masked class vector of an active capture cycle
   (``cycle_class``), that is, when it is pulsed.
 * The checker's own history (the arming transitions, the reset mid-program) counts only
@@ -32,7 +36,7 @@ Counting
 Violation classes
 =================
 
-Names ``g_bypass<B>.c_<class>_s<S>``: B is 0, 1 or 2, S is 2 or 3; 48 points.
+Names ``g_bypass<B>.u_class_cover.c_<class>_s<S>``: B is 0, 1 or 2, S is 2 or 3; 48 points.
 
 =========  ===============  ================================================================
 bit        ``<class>``      reached by (top-level runs of ``tests/tb/tb.mk``)

@@ -1,6 +1,7 @@
 // Test-plan cover points of the whole monitor (doc/testplan.rst), bound to apron_trace: classes
-// by pipeline and BYPASS, the requirements' corner cases, records by tready, SLVERR cases,
-// arming transitions and the freeze at the POST_COUNT ends. `make coverage` requires each by name.
+// by pipeline and BYPASS (apron_trace_class_cover), the requirements' corner cases, records by
+// tready, SLVERR cases, arming transitions and the freeze at the POST_COUNT ends.
+// `make coverage` requires each by name.
 `include "apron_defs.vh"
 
 module apron_trace_cover #(
@@ -72,108 +73,32 @@ module apron_trace_cover #(
   wire to_frozen = (arm_state == `APRON_ST_FROZEN);
 
   // ---------------------------------------------------------------- classes by pipeline, BYPASS
+  // The class points are written once, in apron_trace_class_cover; the generate block around its
+  // one instance names the build's BYPASS mode in each point's hierarchical name.
   generate
     if (BYPASS == 0) begin : g_bypass0
-      c_raw_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_RAW]);
-      c_raw_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_RAW]);
-      c_stale_reg_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_STALE_REG]);
-      c_stale_reg_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_STALE_REG]);
-      c_stale_mem_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_STALE_MEM]);
-      c_stale_mem_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_STALE_MEM]);
-      c_redirect_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_REDIRECT]);
-      c_redirect_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_REDIRECT]);
-      c_pcseq_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_PCSEQ]);
-      c_pcseq_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_PCSEQ]);
-      c_orphan_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_ORPHAN]);
-      c_orphan_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_ORPHAN]);
-      c_overrun_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_OVERRUN]);
-      c_overrun_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_OVERRUN]);
-      c_lost_wb_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_LOST_WB]);
-      c_lost_wb_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_LOST_WB]);
+      apron_trace_class_cover u_class_cover (
+          .clk        (clk),
+          .on_s2      (on_s2),
+          .on_s3      (on_s3),
+          .cycle_class(cycle_class)
+      );
     end
     if (BYPASS == 1) begin : g_bypass1
-      c_raw_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_RAW]);
-      c_raw_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_RAW]);
-      c_stale_reg_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_STALE_REG]);
-      c_stale_reg_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_STALE_REG]);
-      c_stale_mem_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_STALE_MEM]);
-      c_stale_mem_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_STALE_MEM]);
-      c_redirect_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_REDIRECT]);
-      c_redirect_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_REDIRECT]);
-      c_pcseq_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_PCSEQ]);
-      c_pcseq_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_PCSEQ]);
-      c_orphan_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_ORPHAN]);
-      c_orphan_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_ORPHAN]);
-      c_overrun_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_OVERRUN]);
-      c_overrun_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_OVERRUN]);
-      c_lost_wb_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_LOST_WB]);
-      c_lost_wb_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_LOST_WB]);
+      apron_trace_class_cover u_class_cover (
+          .clk        (clk),
+          .on_s2      (on_s2),
+          .on_s3      (on_s3),
+          .cycle_class(cycle_class)
+      );
     end
     if (BYPASS == 2) begin : g_bypass2
-      c_raw_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_RAW]);
-      c_raw_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_RAW]);
-      c_stale_reg_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_STALE_REG]);
-      c_stale_reg_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_STALE_REG]);
-      c_stale_mem_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_STALE_MEM]);
-      c_stale_mem_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_STALE_MEM]);
-      c_redirect_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_REDIRECT]);
-      c_redirect_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_REDIRECT]);
-      c_pcseq_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_PCSEQ]);
-      c_pcseq_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_PCSEQ]);
-      c_orphan_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_ORPHAN]);
-      c_orphan_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_ORPHAN]);
-      c_overrun_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_OVERRUN]);
-      c_overrun_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_OVERRUN]);
-      c_lost_wb_s2 :
-      cover property (@(posedge clk) on_s2 && cycle_class[`APRON_CLASS_LOST_WB]);
-      c_lost_wb_s3 :
-      cover property (@(posedge clk) on_s3 && cycle_class[`APRON_CLASS_LOST_WB]);
+      apron_trace_class_cover u_class_cover (
+          .clk        (clk),
+          .on_s2      (on_s2),
+          .on_s3      (on_s3),
+          .cycle_class(cycle_class)
+      );
     end
   endgenerate
 
