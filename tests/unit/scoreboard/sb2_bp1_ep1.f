@@ -1,5 +1,6 @@
 rtl/apron_scoreboard.v
 sva/apron_scoreboard_sva.sv
+sva/apron_scoreboard_sat_props_sva.sv
 tests/unit/scoreboard/scoreboard_ref_pkg.sv
 tests/unit/scoreboard/tb_scoreboard.sv
 --top-module tb_scoreboard

@@ -8,6 +8,7 @@ sva/apron_packer_sva.sv
 sva/apron_sync_fifo_sva.sv
 sva/apron_axis_master_sva.sv
 sva/apron_packer_props_sva.sv
+sva/apron_packer_sat_props_sva.sv
 sva/apron_sync_fifo_props_sva.sv
 sva/apron_axis_master_props_sva.sv
 tests/unit/trace_path/tb_trace_path.sv
