@@ -42,7 +42,8 @@ Names ``g_bypass<B>.u_class_cover.c_<class>_s<S>``: B is 0, 1 or 2, S is 2 or 3;
 bit        ``<class>``      reached by (top-level runs of ``tests/tb/tb.mk``)
 =========  ===============  ================================================================
 0          ``raw``          three-stage: ``fault_raw_s3``, ``fault_raw_at*_s3`` (BYPASS 1),
-                            ``inject_*``, ``scale_*``; two-stage: ``fault_raw_s2`` (each BYPASS build)
+                            ``inject_*``, ``scale_*``; two-stage: ``fault_raw_s2`` and
+                            ``scale_*`` (each BYPASS build)
 1          ``stale_reg``    ``fault_stale_reg_s*``, ``inject_*``, ``scale_*``
 2          ``stale_mem``    ``fault_stale_mem_s*``, ``inject_*``, ``scale_*``
 3          ``redirect``     ``fault_late_fetch_s*``, ``fault_misdirected_fetch_s*``,
@@ -60,7 +61,7 @@ bit        ``<class>``      reached by (top-level runs of ``tests/tb/tb.mk``)
 
 The directed ``fault_*`` runs are mostly at BYPASS 0 (the ``default`` build); at BYPASS 1
 (``bypass1``) and 2 (``bypass2``, ``release_large``) the random-injection runs ``scale_*``
-and ``inject_*`` on both pipelines reach every class but RAW on the two-stage core.
+on both pipelines reach every class; ``inject_*`` leaves RAW out on the two-stage core.
 
 Corner cases
 ============

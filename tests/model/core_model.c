@@ -806,6 +806,24 @@ static void skip_load_wait_stall(tap_pins_t *pins, cycle_info_t *info)
     issue(&dec, pins);
 }
 
+/* The place of that fault in the next step, for a scheduler that arms it there: one load in
+   flight and a slot free, the load waiting with more than this cycle of its wait left, or a
+   right-path load about to start its wait (it does not complete in its request cycle), and the
+   fetched instruction reading its destination. */
+int core_raw_place(void)
+{
+    const slot_t *load = slot_at(0);
+    core_decoded_t dec;
+    if (!core.loaded || core.cfg.stages != 2 || core.halted || !core.fetched.valid || core.count != 1 ||
+        core.count >= core.cfg.sb_size)
+        return 0;
+    if (load->in_load_wait ? load->wait_left <= 1
+                           : (load->dec.kind != CORE_KIND_LOAD || load->epoch != core.exec_epoch))
+        return 0;
+    core_decode(core.fetched.instr, core.cfg.xlen, &dec);
+    return reads_rd_of(&dec, load);
+}
+
 /* Two stages: E decodes, issues and executes; a load holds E through its load wait. */
 static void stage_execute_two(tap_pins_t *pins, cycle_info_t *info)
 {

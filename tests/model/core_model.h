@@ -87,5 +87,7 @@ int      core_elf_xlen(const char *elf_path); /* 32 or 64 from the ELF class, 0 
 void     core_set_passes(int passes);
 int      core_pass(void);                  /* the pass now running, from 0 */
 int      core_untracked(void);             /* the untracked mode as the model follows it */
+int      core_raw_place(void);             /* 1: on two stages, the next step can issue behind a waiting
+                                              load (the place of FAULT_SKIP_RAW_STALL) */
 
 #endif

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Detection table over the per-run detection files of the top-level injection runs: per fault
-kind the faults fired, those detected with the right class within two cycles and the rate; the
-total against the target; the hard places; and every miss with its run, cycle and reason.
+kind the faults fired, those detected with the right class within two cycles and the rate, also
+split by pipeline; the total against the target; the hard places; and every miss with its run,
+cycle and reason.
 Exits 1 on a missing or unparsed file, a run without a fired fault, a miss the specification
 does not explain, or a total below the target."""
 
@@ -14,7 +15,7 @@ TARGET = 98.0
 FAULT = re.compile(r"^fault (\d+) kind=(\S+) class=(\S+) pin=(\d+) cycle=(-?\d+) detected=(-?\d+) "
                    r"pc=(0x[0-9a-f]+) places=(\S+) reason=(.*)$")
 END = re.compile(r"^end fired=(\d+) detected=(\d+)$")
-HEAD = re.compile(r"^detect v1 faults=(\d+)$")
+HEAD = re.compile(r"^detect v2 faults=(\d+) stages=([23])$")
 
 
 def run_name(path, results):
@@ -29,8 +30,10 @@ def parse(path):
             lines = handle.read().splitlines()
     except OSError as error:
         return None, "missing (%s)" % error.strerror
-    if not lines or not HEAD.match(lines[0]):
+    head = HEAD.match(lines[0]) if lines else None
+    if not head:
         return None, "no header line"
+    stages = int(head.group(2))
     faults = []
     for number, line in enumerate(lines[1:-1], start=2):
         match = FAULT.match(line)
@@ -38,11 +41,11 @@ def parse(path):
             return None, "line %d unparsed: %s" % (number, line[:80])
         faults.append({"kind": match.group(2), "class": match.group(3), "cycle": int(match.group(5)),
                        "detected": int(match.group(6)) >= 0, "places": match.group(8),
-                       "reason": match.group(9), "pin": int(match.group(4))})
+                       "reason": match.group(9), "pin": int(match.group(4)), "stages": stages})
     end = END.match(lines[-1]) if len(lines) > 1 else None
     if not end:
         return None, "no end line (the run stopped before its report)"
-    if int(end.group(1)) != len(faults) or int(HEAD.match(lines[0]).group(1)) != len(faults) or \
+    if int(end.group(1)) != len(faults) or int(head.group(1)) != len(faults) or \
             int(end.group(2)) != sum(f["detected"] for f in faults):
         return None, "counts disagree with the fault lines"
     if not faults:
@@ -58,7 +61,7 @@ def main():
     if not args.files:
         print("detection: no detection file was named")
         return 1
-    kinds, places, misses, errors = {}, {}, [], []
+    kinds, pipes, places, misses, errors = {}, {}, {}, [], []
     for path in args.files:
         faults, error = parse(path)
         name = run_name(path, args.results)
@@ -69,6 +72,9 @@ def main():
             row = kinds.setdefault(fault["kind"], [0, 0, fault["class"]])
             row[0] += 1
             row[1] += fault["detected"]
+            cell = pipes.setdefault((fault["kind"], fault["stages"]), [0, 0])
+            cell[0] += 1
+            cell[1] += fault["detected"]
             if fault["places"] != "-":
                 for place in fault["places"].split(","):
                     cell = places.setdefault(place, [0, 0])
@@ -87,6 +93,13 @@ def main():
     rate = 100.0 * detected / fired if fired else 0.0
     verdict = "met" if fired and rate >= TARGET and not errors else "NOT MET"
     print("  %-29s %7d %9d %7.1f%%   target %.0f%%: %s" % ("total", fired, detected, rate, TARGET, verdict))
+    print("  by pipeline:        %-26s %s" % ("two-stage", "three-stage"))
+    for kind in sorted(kinds):
+        text = ""
+        for stages in (2, 3):
+            cell = pipes.get((kind, stages))
+            text += "  %-24s" % ("fired %5d, detected %5d" % tuple(cell) if cell else "-")
+        print("    %-18s%s" % (kind, text.rstrip()))
     print("  hard places (a fault may be in several):")
     for place in sorted(places):
         cell = places[place]

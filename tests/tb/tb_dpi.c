@@ -1,6 +1,6 @@
 /* DPI glue of the top-level testbench: the core model or a directed script drives the tap
-   pins, the monitor reference steps beside the DUT, and the fault injection is scheduled
-   here. Comparisons and reports stay in the SystemVerilog testbench. */
+   pins, the monitor reference steps beside the DUT, and the fault injection goes to the one
+   scheduler of tb_inject.c. Comparisons and reports stay in the SystemVerilog testbench. */
 #include "core_model.h"
 #include "monitor_ref.h"
 #include "tb_scripts.h"
@@ -12,10 +12,6 @@
 
 enum { SOURCE_IDLE = 0, SOURCE_CORE = 1, SOURCE_SCRIPT = 2 };
 
-#define GAP_MIN       40      /* core cycles between a fired fault and the next arming */
-#define GAP_SPAN      60
-#define STALE_ARMING  150     /* an armed fault with no chance this long stays armed; another is added */
-
 static struct {
     monref_params_t params;
     tap_pins_t      cur;         /* pins driven in the current cycle */
@@ -25,15 +21,6 @@ static struct {
     int             script_index;
     int             have_core;
     char            error[256];
-    /* random injection */
-    int             random_left;
-    int             random_pending;
-    int             random_seen;
-    uint64_t        random_next;
-    uint64_t        random_armed_at;
-    uint32_t        rng;
-    int             kinds[FAULT_KIND_COUNT];
-    int             nkinds;
 } g;
 
 static int script_length_request;
@@ -45,16 +32,6 @@ static const char *const fault_names[FAULT_KIND_COUNT] = {
     "skip_retire", "wrong_target", "spurious_wb", "misdirected_wb", "sb_overfill", "dup_retire",
     "lost_wb", "late_fetch_1"
 };
-
-static uint32_t next_random(void)
-{
-    uint32_t x = g.rng;
-    x ^= x << 13;
-    x ^= x >> 17;
-    x ^= x << 5;
-    g.rng = x;
-    return x;
-}
 
 /* ---- setup ------------------------------------------------------------------------------ */
 
@@ -72,9 +49,6 @@ int tb_setup(const char *elf, const char *script, int xlen, int nregs, int sb_si
     g.params.tdata_width = tdata_width;
     g.params.fifo_depth = fifo_depth;
     g.params.ext_timebase = ext_timebase;
-    g.rng = (uint32_t)seed * 2654435761u + 0x6b43a9b5u;
-    if (g.rng == 0)
-        g.rng = 1;
     if (monref_init(&g.params) != 0) {
         snprintf(g.error, sizeof g.error, "illegal parameter set for the reference");
         return -1;
@@ -112,14 +86,7 @@ int tb_setup(const char *elf, const char *script, int xlen, int nregs, int sb_si
             return -1;
         }
     }
-    for (int k = 1; k < FAULT_KIND_COUNT; k++) {
-        /* the random mix of a two-stage core leaves out RAW (issuing behind a waiting load, run as
-           directed tests) and overfill (its scoreboard never fills) */
-        if (stages == 2 && (k == FAULT_SKIP_RAW_STALL || k == FAULT_SB_OVERFILL))
-            continue;
-        g.kinds[g.nkinds++] = k;
-    }
-    inject_setup(&g.params, stages, seed, g.kinds, g.nkinds);
+    inject_setup(&g.params, stages, mem_lat, seed);
     return 0;
 }
 
@@ -333,7 +300,8 @@ const char *tb_fault_name(int kind)
     return (kind >= 0 && kind < FAULT_KIND_COUNT) ? fault_names[kind] : "?";
 }
 
-/* "kind@cycle+kind@cycle" (or with commas): each armed to fire at the first chance at or after that cycle. */
+/* "kind@cycle+kind@cycle" (or with commas): a schedule of fixed faults, each to fire at the first
+   chance at or after its cycle. */
 int tb_arm_faults(const char *spec)
 {
     char token[64];
@@ -359,49 +327,25 @@ int tb_arm_faults(const char *spec)
             cycle = strtoull(at + 1, NULL, 0);
         }
         kind = tb_fault_kind(token);
-        if (kind < 0)
+        if (kind < 0 || inject_fixed(kind, cycle) != 0)
             return -1;
-        core_arm_fault((fault_kind_t)kind, cycle);
         armed++;
     }
     return armed;
 }
 
-/* Random injection: one fault at a time, of a kind drawn from the seed, armed a random gap
-   after the previous one fired, so that the ground truth stays one fault per event. */
+/* Random injection: a random part of the schedule, one fault at a time from first_cycle on. */
 void tb_random_faults(int count, long long first_cycle)
 {
-    g.random_left = count;
-    g.random_next = (uint64_t)first_cycle;
-    g.random_seen = g.have_core ? core_fault_count() : 0;
+    if (g.have_core)
+        inject_random(count, (uint64_t)(first_cycle < 0 ? 0 : first_cycle));
 }
 
+/* Before each core step: the scheduler arms what is due. */
 void tb_random_tick(void)
 {
-    uint64_t now;
-    int fired;
     if (g.have_core)
         inject_tick();
-    if (!g.have_core || (g.random_left <= 0 && g.random_pending == 0))
-        return;
-    now = core_cycle();
-    fired = core_fault_count();
-    if (fired > g.random_seen) {
-        g.random_pending -= fired - g.random_seen;
-        if (g.random_pending < 0)
-            g.random_pending = 0;
-        g.random_seen = fired;
-        g.random_next = now + GAP_MIN + next_random() % GAP_SPAN;
-    }
-    if (g.random_left <= 0 || now < g.random_next)
-        return;
-    if (g.random_pending == 0 || now - g.random_armed_at > STALE_ARMING) {
-        int kind = g.kinds[next_random() % (uint32_t)g.nkinds];
-        core_arm_fault((fault_kind_t)kind, now);
-        g.random_pending++;
-        g.random_left--;
-        g.random_armed_at = now;
-    }
 }
 
 int tb_fault_count(void) { return g.have_core ? core_fault_count() : 0; }

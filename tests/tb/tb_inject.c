@@ -1,6 +1,9 @@
-/* Fault injection at scale for the top-level testbench: fault sites drawn over the whole run,
-   hard places among them, the monitor reference's situation in every cycle, and one detection
-   file per run with each fault's detection, places and, for a miss, its reason. */
+/* The fault scheduler of the top-level testbench. One schedule per run: fixed faults, each
+   armed in the model once its cycle is due (a directed test is a schedule of fixed faults
+   alone), and a random part, either a number of faults one at a time or fault sites over the
+   whole run with the hard places among them. Beside it, the monitor reference's situation in
+   every cycle and one detection file per run with each fault's detection, places and, for a
+   miss, its reason. */
 #include "tb_inject.h"
 #include "core_model.h"
 #include "core_decode.h"
@@ -9,12 +12,21 @@
 #include <stdlib.h>
 #include <string.h>
 
-#define STALE_ARMING    60      /* an armed fault with no chance this long stays armed; another is added */
-#define WAITING_LIMIT   2       /* armed faults (not pairs) waiting for their first chance */
+#define FIXED_LIMIT     64      /* fixed faults of one schedule */
 #define ARMED_CAP       24      /* armed faults waiting for a place, at most */
 #define FIRST_CYCLES    8       /* capture cycles after the arming cycle counted as its first cycles */
 #define FOLLOW_UNTRACKED 2      /* faults armed right after an overfill, to land in the untracked mode */
 #define MODE_FREEZE_EN  (1u << 10)
+/* the random part of a fault count: one fault at a time, the next armed a gap after the last
+   one fired, or another one once the armed one has had no chance for a while */
+#define COUNT_GAP_LO    40
+#define COUNT_GAP_HI    99
+#define COUNT_STALE     150
+/* the random part over the whole run: the gap runs from each arming and from each fired
+   fault; two faults may wait for their first chance, and a third joins them once the last
+   arming is this old */
+#define PLAN_WAITING    2
+#define PLAN_STALE      60
 
 /* situation of a capture cycle, from the reference */
 enum { H_ACTIVE = 1, H_ARMING = 2, H_UNTRACKED = 4, H_DROPS = 8, H_TREADY_LOW = 16, H_FREEZE_COUNT = 32 };
@@ -28,14 +40,32 @@ typedef struct {
 
 enum { HARD_BACK_TO_BACK, HARD_PAIR, HARD_UNTRACKED, HARD_COUNT };
 
+typedef struct {
+    int      kind;
+    uint64_t not_before;
+    int      armed;
+} fixed_fault_t;
+
+/* The random part of a schedule. */
+typedef struct {
+    int      on;
+    int      left;            /* faults still to arm; -1: no limit */
+    int      gap_lo, gap_hi;  /* core cycles from a fired fault to the next arming */
+    int      gap_after_arm;   /* the gap also runs from each arming */
+    int      waiting_limit;   /* armed faults waiting for a chance that hold the next arming ... */
+    int      stale;           /* ... until the last arming is older than this */
+    int      hard_percent;    /* share of armings at a hard place; -1: none */
+    int      situation;       /* also arm on the run's situation: untracked mode, drop episodes */
+    int      kinds[FAULT_KIND_COUNT];
+    int      nkinds;
+} random_part_t;
+
 static struct {
     monref_params_t params;
     int          stages;
+    int          mem_lat;
+    int          seed;
     uint32_t     rng;
-    int          kinds[FAULT_KIND_COUNT];
-    int          nkinds;
-    int          planned;
-    int          gap_lo, gap_hi, hard_percent;
     int          freeze_en;
     uint32_t     post_count;
     /* reference history, indexed by monitor cycle */
@@ -45,10 +75,15 @@ static struct {
     long long    freeze_last;     /* last cycle of the running freeze count, -1 if none */
     long long    frozen_at;       /* first frozen cycle of the session, -1 if none */
     long long    trigger_at;
-    /* scheduler */
+    /* the schedule */
+    fixed_fault_t fixed[FIXED_LIMIT];
+    int          nfixed;
+    int          fixed_waiting;   /* fixed faults not armed yet */
+    random_part_t rand;
     uint64_t     next_at;
     uint64_t     armed_at;
     int          seen_records;
+    int          raw_held;        /* two-stage RAW faults drawn, waiting unarmed for their place */
     int          follow;
     int          drop_episode;
     /* detection notes from the testbench */
@@ -71,6 +106,14 @@ static uint32_t rnd(void)
 
 static int rnd_range(int lo, int hi) { return lo + (int)(rnd() % (uint32_t)(hi - lo + 1)); }
 
+/* Each random part draws from its own stream of the run's seed. */
+static void seed_stream(uint32_t mul, uint32_t add)
+{
+    inj.rng = (uint32_t)inj.seed * mul + add;
+    if (inj.rng == 0)
+        inj.rng = 1;
+}
+
 static int class_of_kind(int kind)
 {
     static const int classes[FAULT_KIND_COUNT] = {
@@ -80,7 +123,29 @@ static int class_of_kind(int kind)
     return classes[kind];
 }
 
-void inject_setup(const monref_params_t *params, int stages, int seed, const int *kinds, int nkinds)
+/* The kinds a random part draws from. A two-stage core never fills its scoreboard, so it has no
+   overfill. Its RAW fault is an instruction reading a waiting load's destination that issues
+   behind it, while the load is in flight and not completing: the model can do that only with a
+   free slot (SB_SIZE >= 2) and load waits that can last two cycles (mem_lat >= 2). The load is
+   then a stored entry that does not complete in the issue cycle, which blocks at every BYPASS
+   (the bypass rule covers only a producer completing in that cycle), so it is a RAW violation
+   on every BYPASS build; an issue in the load's completion cycle, legal at BYPASS 2, is never
+   injected. The random part of a fault count (a few faults a run, some runs on programs with
+   no load followed by its consumer) leaves it out on two stages. */
+static void set_mix(random_part_t *part, int with_raw_s2)
+{
+    part->nkinds = 0;
+    for (int k = 1; k < FAULT_KIND_COUNT; k++) {
+        if (inj.stages == 2 && k == FAULT_SB_OVERFILL)
+            continue;
+        if (inj.stages == 2 && k == FAULT_SKIP_RAW_STALL &&
+            !(with_raw_s2 && inj.params.sb_size >= 2 && inj.mem_lat >= 2))
+            continue;
+        part->kinds[part->nkinds++] = k;
+    }
+}
+
+void inject_setup(const monref_params_t *params, int stages, int mem_lat, int seed)
 {
     free(inj.hist);
     free(inj.note_at);
@@ -88,52 +153,103 @@ void inject_setup(const monref_params_t *params, int stages, int seed, const int
     memset(&inj, 0, sizeof inj);
     inj.params = *params;
     inj.stages = stages;
-    inj.rng = (uint32_t)seed * 0x85ebca6bu + 0x27d4eb2fu;
-    if (inj.rng == 0)
-        inj.rng = 1;
-    memcpy(inj.kinds, kinds, sizeof(int) * (size_t)nkinds);
-    inj.nkinds = nkinds;
+    inj.mem_lat = mem_lat;
+    inj.seed = seed;
     inj.freeze_last = -1;
     inj.frozen_at = -1;
     inj.trigger_at = -1;
     inj.last_cycle = -1;
 }
 
-/* ---- the plan and the scheduler ------------------------------------------------------------ */
+/* ---- the schedule ---------------------------------------------------------------------------- */
 
-static int random_kind(void) { return inj.kinds[rnd() % (uint32_t)inj.nkinds]; }
+int inject_fixed(int kind, uint64_t not_before)
+{
+    if (kind <= FAULT_NONE || kind >= FAULT_KIND_COUNT || inj.nfixed >= FIXED_LIMIT)
+        return -1;
+    inj.fixed[inj.nfixed].kind = kind;
+    inj.fixed[inj.nfixed].not_before = not_before;
+    inj.fixed[inj.nfixed].armed = 0;
+    inj.nfixed++;
+    inj.fixed_waiting++;
+    return 0;
+}
+
+void inject_random(int count, uint64_t first_cycle)
+{
+    random_part_t *part = &inj.rand;
+    memset(part, 0, sizeof *part);
+    part->on = count > 0;
+    part->left = count;
+    part->gap_lo = COUNT_GAP_LO;
+    part->gap_hi = COUNT_GAP_HI;
+    part->waiting_limit = 1;
+    part->stale = COUNT_STALE;
+    part->hard_percent = -1;
+    set_mix(part, 0);
+    seed_stream(2654435761u, 0x6b43a9b5u);
+    inj.next_at = first_cycle;
+    inj.seen_records = core_fault_count();
+}
+
+static int random_kind(void) { return inj.rand.kinds[rnd() % (uint32_t)inj.rand.nkinds]; }
+
+/* Arms a drawn kind now. A two-stage RAW has its place only where a load waits with its
+   consumer fetched, so it waits unarmed and is armed in the cycle of its place, where it fires:
+   an armed fault waiting for a rare place would hold the next armings back. */
+static void arm_drawn(int kind, uint64_t now)
+{
+    if (kind == FAULT_SKIP_RAW_STALL && inj.stages == 2)
+        inj.raw_held++;
+    else
+        core_arm_fault((fault_kind_t)kind, now);
+}
 
 int tb_inject_plan(const char *plan, int mode, const char *detect_path)
 {
-    int passes = 1;
+    random_part_t *part = &inj.rand;
+    int passes = 1, first_kind, second_kind;
+    uint64_t second_cycle;
     const char *p = plan;
     if (detect_path != NULL && detect_path[0] != '\0')
         remove(detect_path);
-    inj.gap_lo = 10;
-    inj.gap_hi = 50;
-    inj.hard_percent = 20;
+    memset(part, 0, sizeof *part);
+    part->gap_lo = 10;
+    part->gap_hi = 50;
+    part->hard_percent = 20;
     while (p != NULL && *p != '\0') {
         int a = 0, b = 0;
         if (sscanf(p, "passes=%d", &a) == 1 && a >= 1)
             passes = a;
         else if (sscanf(p, "gap=%d:%d", &a, &b) == 2 && a >= 1 && b >= a)
-            inj.gap_lo = a, inj.gap_hi = b;
+            part->gap_lo = a, part->gap_hi = b;
         else if (sscanf(p, "hard=%d", &a) == 1 && a >= 0 && a <= 100)
-            inj.hard_percent = a;
+            part->hard_percent = a;
         else
             return -1;
         p = strchr(p, ',');
         if (p != NULL)
             p++;
     }
+    part->on = 1;
+    part->left = -1;
+    part->gap_after_arm = 1;
+    part->waiting_limit = PLAN_WAITING;
+    part->stale = PLAN_STALE;
+    part->situation = 1;
+    set_mix(part, 1);
+    seed_stream(0x85ebca6bu, 0x27d4eb2fu);
     inj.freeze_en = ((uint32_t)mode & MODE_FREEZE_EN) != 0;
     inj.post_count = (uint32_t)mode >> 16;
-    inj.planned = 1;
     core_set_passes(passes);
     /* the arming cycle is the capture of the core's cycle 0; its first cycles follow */
-    core_arm_fault(rnd() % 2 ? FAULT_DUP_RETIRE : FAULT_SPURIOUS_WB, 0);
-    core_arm_fault((fault_kind_t)random_kind(), (uint64_t)rnd_range(1, 4));
-    inj.next_at = (uint64_t)rnd_range(inj.gap_lo, inj.gap_hi);
+    first_kind = rnd() % 2 ? FAULT_DUP_RETIRE : FAULT_SPURIOUS_WB;
+    second_cycle = (uint64_t)rnd_range(1, 4);
+    second_kind = random_kind();
+    inject_fixed(first_kind, 0);
+    inject_fixed(second_kind, second_cycle);
+    inj.next_at = (uint64_t)rnd_range(part->gap_lo, part->gap_hi);
+    inj.seen_records = core_fault_count();
     return 0;
 }
 
@@ -151,10 +267,12 @@ static void arm_hard_place(uint64_t now)
         break;
     }
     case HARD_PAIR: {
+        /* on two stages nothing fires before the issue behind a waiting load in its cycle, so
+           RAW is never the second of a pair there */
         int first = random_kind(), second = random_kind();
-        while (class_of_kind(second) == class_of_kind(first))
+        while (class_of_kind(second) == class_of_kind(first) || (inj.stages == 2 && second == FAULT_SKIP_RAW_STALL))
             second = random_kind();
-        core_arm_fault((fault_kind_t)first, now);
+        arm_drawn(first, now);
         core_arm_fault_at((fault_kind_t)second, now, FAULT_PLACE_WITH_OTHER);
         break;
     }
@@ -164,53 +282,83 @@ static void arm_hard_place(uint64_t now)
     }
 }
 
-void inject_tick(void)
+/* Fixed faults whose cycle is due, in the order of the schedule. */
+static void arm_fixed(uint64_t now)
 {
-    uint64_t now;
-    int records, waiting;
-    const cycle_sit_t *last;
-    if (!inj.planned || core_done())
-        return;
-    now = core_cycle();
-    records = core_fault_count();
-    for (int i = inj.seen_records; i < records; i++) {
-        if (core_fault(i)->kind == FAULT_SB_OVERFILL)
-            inj.follow = FOLLOW_UNTRACKED;
-        inj.next_at = now + (uint64_t)rnd_range(inj.gap_lo, inj.gap_hi);
-    }
-    inj.seen_records = records;
-    waiting = core_armed_count(-1) - core_armed_count(FAULT_PLACE_WITH_OTHER);
-    /* hard places that come from the situation: right after an overfill (the untracked mode),
-       and once in each stretch with drops waiting and tready low */
-    if (inj.follow > 0 && core_untracked()) {
-        while (inj.follow > 0) {
-            core_arm_fault((fault_kind_t)random_kind(), now);
-            inj.follow--;
+    for (int i = 0; i < inj.nfixed && inj.fixed_waiting > 0; i++)
+        if (!inj.fixed[i].armed && inj.fixed[i].not_before <= now) {
+            core_arm_fault((fault_kind_t)inj.fixed[i].kind, inj.fixed[i].not_before);
+            inj.fixed[i].armed = 1;
+            inj.fixed_waiting--;
         }
-        inj.armed_at = now;
+}
+
+/* The random part's arming in this cycle, in the model's armed list or held (a two-stage RAW). */
+static void arm_random(random_part_t *part, uint64_t now)
+{
+    int waiting = core_armed_count(-1) - core_armed_count(FAULT_PLACE_WITH_OTHER);
+    const cycle_sit_t *last;
+    if (part->left == 0)
         return;
-    }
-    last = inj.last_cycle >= 0 ? &inj.hist[inj.last_cycle] : NULL;
-    if (last != NULL && (last->flags & H_DROPS) && (last->flags & H_TREADY_LOW)) {
-        if (!inj.drop_episode && waiting < WAITING_LIMIT) {
-            core_arm_fault((fault_kind_t)random_kind(), now);
-            inj.drop_episode = 1;
+    if (part->situation) {
+        /* hard places that come from the situation: right after an overfill (the untracked
+           mode), and once in each stretch with drops waiting and tready low */
+        if (inj.follow > 0 && core_untracked()) {
+            while (inj.follow > 0) {
+                arm_drawn(random_kind(), now);
+                inj.follow--;
+            }
             inj.armed_at = now;
             return;
         }
-    } else if (last != NULL && !(last->flags & H_DROPS)) {
-        inj.drop_episode = 0;
+        last = inj.last_cycle >= 0 ? &inj.hist[inj.last_cycle] : NULL;
+        if (last != NULL && (last->flags & H_DROPS) && (last->flags & H_TREADY_LOW)) {
+            if (!inj.drop_episode && waiting < part->waiting_limit) {
+                arm_drawn(random_kind(), now);
+                inj.drop_episode = 1;
+                inj.armed_at = now;
+                return;
+            }
+        } else if (last != NULL && !(last->flags & H_DROPS)) {
+            inj.drop_episode = 0;
+        }
     }
     if (now < inj.next_at || core_armed_count(-1) >= ARMED_CAP)
         return;
-    if (waiting >= WAITING_LIMIT && now - inj.armed_at <= STALE_ARMING)
+    if (waiting >= part->waiting_limit && now - inj.armed_at <= (uint64_t)part->stale)
         return;
-    if ((int)(rnd() % 100) < inj.hard_percent)
+    if (part->hard_percent >= 0 && (int)(rnd() % 100) < part->hard_percent)
         arm_hard_place(now);
     else
-        core_arm_fault((fault_kind_t)random_kind(), now);
+        arm_drawn(random_kind(), now);
     inj.armed_at = now;
-    inj.next_at = now + (uint64_t)rnd_range(inj.gap_lo, inj.gap_hi);
+    if (part->left > 0)
+        part->left--;
+    if (part->gap_after_arm)
+        inj.next_at = now + (uint64_t)rnd_range(part->gap_lo, part->gap_hi);
+}
+
+void inject_tick(void)
+{
+    random_part_t *part = &inj.rand;
+    uint64_t now = core_cycle();
+    int records;
+    arm_fixed(now);
+    if (!part->on || core_done())
+        return;
+    records = core_fault_count();
+    for (int i = inj.seen_records; i < records; i++) {
+        if (part->situation && core_fault(i)->kind == FAULT_SB_OVERFILL)
+            inj.follow = FOLLOW_UNTRACKED;
+        inj.next_at = now + (uint64_t)rnd_range(part->gap_lo, part->gap_hi);
+    }
+    inj.seen_records = records;
+    arm_random(part, now);
+    /* a held RAW at its place: armed now, it fires in this step */
+    if (inj.raw_held > 0 && core_raw_place()) {
+        core_arm_fault(FAULT_SKIP_RAW_STALL, now);
+        inj.raw_held--;
+    }
 }
 
 /* ---- the reference's situation per cycle ----------------------------------------------------- */
@@ -448,7 +596,7 @@ int tb_detect_write(const char *path)
     int total = core_fault_count(), detected = 0;
     if (file == NULL)
         return -1;
-    fprintf(file, "detect v1 faults=%d\n", total);
+    fprintf(file, "detect v2 faults=%d stages=%d\n", total, inj.stages);
     for (int i = 0; i < total; i++) {
         const fault_record_t *rec = core_fault(i);
         long long at = i < inj.note_room ? inj.note_at[i] : -2;
