@@ -119,8 +119,8 @@ there); figures name the target that measured them.
     record's event cycle), through saturation and overflow in the same cycle and on the
     shared time axis (`unit/trace_path/*`, `tb/*/script_sat_overflow`,
     `tb/default_ext/*`);
-  - detection of injected faults with the right class within two cycles: 14,720 of
-    15,329 fired faults (96.0%) over 65 runs on every parameter set, both pipelines and
+  - detection of injected faults with the right class within two cycles: 14,961 of
+    15,570 fired faults (96.1%) over 65 runs on every parameter set, both pipelines and
     every fault kind, hard places included (`tb/detection_table`, the table printed by
     `make test`; target 98%, missed: see known issues);
   - the RETIRE records of a clean run of every RV64I program (9 directed, 8 random) on
@@ -212,7 +212,7 @@ there); figures name the target that measured them.
 
 Each failing test stays in the suite and is listed in `tests/known_failures.txt` too.
 
-- Detection target missed: 96.0% (14,720 of 15,329 fired faults) is below the 98%
+- Detection target missed: 96.1% (14,961 of 15,570 fired faults) is below the 98%
   target (`tb/detection_table`, listed in `tests/known_failures.txt`). Every miss is a
   fault that the specification leaves unseen: in the untracked mode after an overrun
   (RAW search paused, wrong-path and lost writes of untracked completions accepted,
@@ -220,8 +220,12 @@ Each failing test stays in the suite and is listed in `tests/known_failures.txt`
   after FROZEN. The three-stage core at BYPASS 2 stays untracked until the pipe drains,
   which is where the rate is lowest. Outside those two situations every fired fault was
   detected.
-- The two-stage core's random fault mix leaves out the RAW fault (issuing behind a
-  waiting load); it runs as a directed test on each BYPASS build.
+- The two-stage core's RAW fault (issuing behind a waiting load) is in the random mix of
+  the detection runs only where the core model can issue there (SB_SIZE 2 or more, load
+  waits of two cycles or more: 20 of the 28 two-stage detection runs, on every BYPASS
+  build); the `small` set, the two-stage runs at a one-cycle load wait and the short
+  `inject_*` and `register_ops_*` runs leave it out. It also runs as a directed test on
+  each BYPASS build.
 - JALR targets are not checked (the monitor keeps no register values), so a wrong JALR
   redirect target is caught only if the fetch after it goes elsewhere.
 - A memory request with nothing in flight, or by an untracked instruction, is not checked.
