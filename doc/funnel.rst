@@ -511,3 +511,8 @@ Tests are written from this document by someone other than the designer.
   one ``q_pop`` a cycle, FIFO level never above IN_DEPTH, ``out_valid`` only with a
   queued input or an open run, tid constant within a run, ``ts_value`` + 1 each cycle out
   of reset.
+* Proofs (SymbiYosys, unbounded): the input unit's tready rule, FIFO level and order, check
+  table and counters (with their saturation, from any state); the arbiter with the output
+  slice against a model of the run rule (beat, tid, tlast and pop in every cycle), one
+  input served at a time, and per input no record lost, duplicated or reordered. Each
+  property also runs as a bound checker.

@@ -321,3 +321,9 @@ Verification
   and 64 and NUM_CMP 1 and 8.
 * A system test wires ``trig_out`` into the monitor's ``trig_in`` and checks the freeze at
   the predicted cycle with the END record.
+* A unit test of ``apron_watch_slots`` against its own reference (AND pairs, the Kth hit
+  up to the saturation of the 16-bit count, sequences and windows, reset in operation).
+* Proofs (SymbiYosys, unbounded): the queue's count, order and overflow rule; a disabled
+  slot never fires, a second step never before its first nor outside its window, the Kth
+  hit and the count's saturation; the first-hit capture; every 32-bit HIT_COUNT counter
+  at saturation from any state. Each property also runs as a bound checker.

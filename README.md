@@ -63,7 +63,8 @@ The test command:
   NUM_SOURCES 1, 4 and 8 and both widths; the watch unit at every corner of XLEN, NUM_CMP
   and INFLIGHT_MAX) and fails on a latch, a combinational loop, an undriven or a multiply
   driven net; every illegal configuration listed must fail to elaborate.
-- `make formal`: the SymbiYosys proofs in `formal/`; an undecided or timed-out proof fails.
+- `make formal`: the SymbiYosys proofs in `formal/`, one target per file (`make -j$(nproc)
+  formal` runs them side by side); an undecided or timed-out proof fails.
 - `make test`: every unit test, top-level test, ISS comparison, funnel and watch test,
   the model self-test and the detection table; each writes `build/results/<name>.result`
   and a log in `build/logs/`. The closing line is `N passed, N failed`; a failing test
@@ -136,8 +137,16 @@ there); figures name the target that measured them.
   marker's count, END never dropped and always with tlast); the FIFO (level, no overflow
   or underflow, order, at 2 to 33 entries and both record widths); the AXI4-Lite slave
   with the register decode (one response per request, held until taken, SLVERR exactly
-  in the specification's cases); the stream slice. Each property also runs as concurrent
-  SVA in `sva/*_props_sva.sv` in the unit and top-level tests.
+  in the specification's cases); the stream slice; the counters at saturation, from any
+  state (the eight class counters, the marker's drop count and the cycle delta's
+  extension, the in-flight count at 255). For the funnel: the input unit (tready rule,
+  FIFO level and order, the check table, its counters) and the arbiter with the output
+  slice against a model of the run rule, one input at a time, per input no record lost,
+  duplicated or reordered. For the watch unit: the retire-PC queue (count, order, the
+  overflow rule), the slots (never while disabled, a second step never before its first
+  nor outside its window, the Kth hit, the 16-bit count's saturation), the first-hit
+  capture and the 32-bit HIT_COUNT counters at saturation. Each property also runs as
+  concurrent SVA in `sva/*_props_sva.sv` in the unit and top-level tests.
 - `make coverage`: 99.9% of the lines (1,453 of 1,454) and 99.4% of the branches
   (520 of 523) of every block's RTL, no exclusions; not reached: the default arm of the
   watch unit's SLOT_STATE read case and the saturation arms of the funnel's run count and
@@ -206,7 +215,9 @@ there); figures name the target that measured them.
   counter, irq and bus response on the core model's programs, at XLEN 32 and 64 and
   NUM_CMP 1, 4 and 8, with random configurations, reset in operation and every SLVERR
   case; a system test wiring `trig_out` into the monitor's `trig_in` that checks the
-  freeze and its END record at the predicted cycle (`watch/*`).
+  freeze and its END record at the predicted cycle (`watch/*`); a unit test of the slots
+  (AND pairs, the Kth hit up to the 16-bit count's saturation, sequences and windows,
+  reset in operation; `unit/watch_slots/*`).
 
 ## Known issues
 
@@ -231,9 +242,10 @@ Each failing test stays in the suite and is listed in `tests/known_failures.txt`
 - A memory request with nothing in flight, or by an untracked instruction, is not checked.
 - The in-flight count saturates at 255, beyond which slot accounting is no longer exact
   (unreachable on a core that follows its own scoreboard).
-- Saturation of the 32-bit class counters, the marker drop counts and the funnel's and
-  watch unit's 32-bit counters, and of the watch unit's 16-bit hit count, is not reached
-  in simulation.
+- Saturation of the 32-bit class counters, the marker's drop count and the funnel's and
+  the watch unit's 32-bit counters is not reached in simulation; `make formal` proves each
+  of them there from any state (`formal/counters_*.sby`, `formal/funnel_input.sby`), and
+  the same properties run as bound SVA in the simulations.
 - A three-stage core at full throughput with BYPASS 2 shows pipe_empty only at reset and at
   the end of a program, so a monitor reset or re-enable mid-program re-arms only there.
 - `apron_ram_1r1w` reads combinationally; a memory macro with a registered read would need
@@ -251,9 +263,6 @@ Each failing test stays in the suite and is listed in `tests/known_failures.txt`
   between units and their tests.
 - The mutant proofs (m04, m27) hold at the default parameters only, and the mutant table
   covers the monitor's units only.
-- The funnel's and the watch unit's control properties (run framing, per-source order, the
-  queue's count, a slot never firing while disabled) are bound SVA checked in simulation;
-  they are not proved in `make formal`.
 - Layout of the largest configuration not closed after one attempt (CORE_UTILIZATION 40,
   PLACE_DENSITY 0.60, HOLD_SLACK_MARGIN 0.15, flat synthesis): its detailed route, restarted
   from the saved global route after an interruption, stopped unfinished at its 21st repair
@@ -263,4 +272,3 @@ Each failing test stays in the suite and is listed in `tests/known_failures.txt`
   incomplete.
 - `make pnr` has not run end to end as one target, and `make gate` and `make synth` stay
   outside the per-landing CI (about 5 to 8 minutes for `make gate` with its synthesis).
-- The two layout configurations' SDC files are identical copies.
