@@ -238,8 +238,9 @@ Flow control
   make room). ``m_axis_tready`` never reaches an ``s_axis_tready``.
 * A record taken (``s_axis_tvalid`` and ``s_axis_tready``) while the input is enabled is
   written into the FIFO with its tlast and is emitted later, exactly once, in arrival
-  order. The funnel never drops a record it has taken; a monitor held off by tready low
-  counts and marks its own drops.
+  order. The funnel never drops a record it has taken, except those still queued when
+  the funnel itself is reset; a monitor held off by tready low counts and marks its own
+  drops.
 * ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tlast`` and ``m_axis_tid`` are registers
   of ``apron_axis_master``, stable while tvalid is high and tready low.
 * Records pass with their payload untouched; only SOURCE records are added.
@@ -355,8 +356,9 @@ no software.
   an event in the cycle of the clear is kept (the counter reads 1).
 * Sticky bits and IRQ_STATUS are set by their events and cleared by writing one; an
   event in the cycle of its clear keeps the bit set.
-* ``irq`` is a register loaded with the OR of IRQ_STATUS and IRQ_ENABLE, so it rises one
-  cycle after the status bit it reflects.
+* ``irq`` is a register loaded with the OR of the IRQ_STATUS bits whose IRQ_ENABLE bit is
+  set (the OR of IRQ_STATUS AND IRQ_ENABLE), so it rises one cycle after the status bit it
+  reflects.
 * TIME: a read of TIME_LO returns ``ts_value`` [31:0] of the read cycle (the AR
   handshake cycle) and stores [63:32]; a read of TIME_HI returns the stored half (zero
   after reset).

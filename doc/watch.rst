@@ -115,7 +115,8 @@ issues in the same cycle (in-cycle order: the issue first, then the completion).
   instructions in flight (not paused, in flight = INFLIGHT_MAX at the start of the cycle,
   an issue, no completion) is the *overflowing issue*; it starts the *paused* mode: that
   instruction and every later issue are counted but not stored, until the in-flight count
-  returns to zero at the end of a cycle. STATUS.PAUSED shows it live; STICKY.OVERFLOW and
+  returns to zero at the end of a cycle. STATUS.PAUSED reads the mode's register (1 from
+  the cycle after the overflowing issue); STICKY.OVERFLOW and
   IRQ_STATUS.OVERFLOW are set by the overflowing issue only (an issue while already
   paused is not one).
 * **Head.** The head is the oldest instruction in flight when it is a stored entry (or
@@ -239,7 +240,9 @@ offset       name            access  reset       fields
 ===========  ==============  ======  ==========  ================================================
 
 64-bit reads: a read of CAP_CYCLE_LO, CAP_PC_LO or CYCLE_LO returns the live low half and
-stores the high half, which the HI read returns (zero after reset).
+stores the high half, which the HI read returns (zero after reset). The stored half is
+the read's, not a capture field: CTRL.CLEAR_CAPTURE leaves it, so a LO and HI pair read
+across a clear still returns one coherent value.
 
 Bus errors (SLVERR, no side effect, read data zero for a read):
 

@@ -256,6 +256,16 @@ Each failing test stays in the suite and is listed in `tests/known_failures.txt`
   counted malformed; the shared time jumps and the monitors' TS_STEP bits say so.
 - The watch unit's DMEM_WRITE source watches the storing instruction's PC: the tap
   carries no data address.
+- The funnel's tlast marks a change of source, not a session's end: a run ends only when
+  another input is waiting (or its input is disabled), so with one active monitor, or
+  NUM_SOURCES 1, tlast does not come until the input is disabled; a consumer that frames
+  packets on tlast waits for it. An idle time-out that closes a run is not built.
+- The watch unit's retire-PC queue synchronizes once after reset and never again: after
+  an underrun or a completion the tap did not show, RETIRE_PC and DMEM_WRITE compare
+  wrong PCs until the next reset.
+- Combinational paths across block boundaries, each budgeted in the constraints: the
+  funnel's `rst_n` to `ts_value` (the specification's reset view of the shared time) and
+  to each `s_axis_tready` (low in reset).
 - Structure left as is: the "tracked right-path completion" decision is built in both
   `apron_retire` and `apron_redirect_check` (with variants in `apron_scoreboard`), and
   the watch unit's queue, capture stage and counters re-implement the monitor's in-flight
