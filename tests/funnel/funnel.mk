@@ -73,6 +73,20 @@ $(eval $(call funnel_config_tests,n1_w256,5))
 $(eval $(call funnel_config_tests,n3_w256,6))
 $(eval $(call funnel_config_tests,n8_w256,7))
 
+# ---- directed corners of the run framing, the record check, disables, HOLD, register races
+# and resets against a handshake, each with the beats it expects (tb_funnel.sv, "directed
+# tests"); run_count saturation; random runs with a write and a read in one cycle, tready low
+# on SOURCE beats and HOLD values and strobes across 16 bits
+$(eval $(call funnel_test,n1_w128,directed,+test=directed +seed=91))
+$(eval $(call funnel_test,n3_w128,directed,+test=directed +seed=92))
+$(eval $(call funnel_test,n4_w128,directed,+test=directed +seed=93))
+$(eval $(call funnel_test,n8_w256,directed,+test=directed +seed=94))
+$(eval $(call funnel_test,n4_w128,long_run,+test=long_run +seed=95))
+$(eval $(call funnel_test,n4_w128,races,+test=random +seed=96 +cycles=30000 +tready=3 +src_stall=2 \
+  +pair_ops +hold_ops +hold_wide +enable_ops +malformed=20 +long_sessions))
+$(eval $(call funnel_test,n8_w128,races,+test=random +seed=97 +cycles=30000 +tready=3 +src_stall=1 \
+  +pair_ops +hold_ops +hold_wide +enable_ops +reset_ops +malformed=20))
+
 # ---- measured figures (printed as FIGURE lines in the logs)
 $(eval $(call funnel_test,n4_w128,measure_one,+test=measure_one +seed=81 +cycles=20000 +long_sessions +no_reads))
 $(eval $(call funnel_test,n3_w128,measure_one,+test=measure_one +seed=80 +cycles=20000 +long_sessions +no_reads))

@@ -115,6 +115,8 @@ module tb_funnel #(
   bit reset_ops;
   bit read_ops;
   bit long_sessions;  // no packets inside a session (tlast on END only)
+  bit pair_ops;  // background writes with a read performed in the same cycle
+  bit hold_wide;  // background HOLD writes of any 16-bit value, with byte strobes
   int verbose;
 
   funnel_model model;
@@ -189,13 +191,75 @@ module tb_funnel #(
     src_in_session[i] = 0;
   endtask
 
+  // ------------------------------------------------------------------ scripted stimulus
+  // The directed tests queue each source's records themselves (a tag in bits [63:32]:
+  // source x 1000 + number) or let a source stream one record a cycle, and set
+  // m_axis_tready; the sink keeps every beat taken for their checks.
+  typedef struct {
+    record_t data;
+    bit      last;
+    longint  not_before;
+  } scr_rec_t;
+  scr_rec_t scr_q[N][$];
+  bit scripted;
+  bit sink_ready;
+  int scr_stream_next[N];  // next tag number of a streaming source
+  bit scr_streaming[N];  // the source offers a record in every cycle it is free
+  int src_stall;  // m_axis_tready low for this many cycles on every SOURCE beat (0: off)
+  int src_stall_cycles;
+  longint source_stall_cycles;  // cycles with a SOURCE beat held by tready low
+  typedef struct {
+    int      tid;
+    record_t data;
+    bit      last;
+    longint  at;
+  } beat_t;
+  beat_t sink_log[$];
+  int sink_mark;
+
+  function automatic record_t tag_record(int i, int num, bit [3:0] rtype);
+    record_t r = random_payload();
+    r[3:0]   = rtype;
+    r[63:32] = 32'(i * 1000 + num);
+    return r;
+  endfunction
+
+  // Source i offers a record from cycle 'at' on, after the ones queued before it.
+  task automatic offer(int i, int num, bit [3:0] rtype, bit last, longint at);
+    scr_rec_t r;
+    r.data = tag_record(i, num, rtype);
+    r.last = last;
+    r.not_before = at;
+    if (i < N) scr_q[i].push_back(r);
+  endtask
+
+  task automatic scripted_source(int i);
+    if (src_presenting[i]) return;
+    if (scr_q[i].size() > 0 && scr_q[i][0].not_before <= cycle) begin
+      scr_rec_t r = scr_q[i].pop_front();
+      src_data[i] = r.data;
+      src_last[i] = r.last;
+      src_presenting[i] = 1;
+      src_offered[i]++;
+    end else if (scr_q[i].size() == 0 && scr_streaming[i]) begin
+      src_data[i] = tag_record(i, scr_stream_next[i], scr_stream_next[i] == 1 ? RecStart : 4'd2);
+      src_last[i] = 0;
+      scr_stream_next[i]++;
+      src_presenting[i] = 1;
+      src_offered[i]++;
+    end
+  endtask
+
   // ------------------------------------------------------------------ AXI4-Lite driver
+  // A paired write also reads pair_addr, its AR handshake in the write's perform cycle.
   typedef struct {
     bit        is_write;
     bit [11:0] addr;
     bit [31:0] data;
     bit [3:0]  strb;
     int        id;
+    bit        pair;
+    bit [11:0] pair_addr;
   } bus_op_t;
 
   bus_op_t bus_queue[$];
@@ -213,6 +277,11 @@ module tb_funnel #(
   int bus_next_id;
   longint bus_ops_done;
   longint slverr_seen;
+  bit bus_exact;  // no channel delays, BREADY and RREADY high: accesses at known cycles
+  bit pair_b_done, pair_r_done;
+  bit [33:0] pair_read_result;
+  bit [1:0] pair_write_resp[int];
+  longint pairs_done;
 
   function automatic bit bus_idle();
     return bus_queue.size() == 0 && !bus_busy && !aw_held && !w_held && !b_waiting && !r_waiting;
@@ -225,9 +294,28 @@ module tb_funnel #(
     o.data = data;
     o.strb = strb;
     o.id = ++bus_next_id;
+    o.pair = 0;
+    o.pair_addr = 0;
     bus_queue.push_back(o);
     return o.id;
   endfunction
+
+  function automatic int bus_post_pair(bit [11:0] addr, bit [31:0] data, bit [3:0] strb,
+                                       bit [11:0] read_addr);
+    int id = bus_post(1, addr, data, strb);
+    bus_queue[bus_queue.size()-1].pair = 1;
+    bus_queue[bus_queue.size()-1].pair_addr = read_addr;
+    return id;
+  endfunction
+
+  // A write and a read performed in the same cycle; the read returns the state before the write.
+  task automatic axil_pair(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, bit [11:0] read_addr,
+                           output bit [1:0] wresp, output bit [31:0] rdata, output bit [1:0] rresp);
+    int id = bus_post_pair(addr, data, strb, read_addr);
+    bus_wait(id, rdata, rresp);
+    wresp = pair_write_resp[id];
+    pair_write_resp.delete(id);
+  endtask
 
   task automatic bus_wait(int id, output bit [31:0] data, output bit [1:0] resp);
     while (!bus_result.exists(id)) @(negedge clk);
@@ -257,6 +345,8 @@ module tb_funnel #(
     bit b_hs = s_axil_bvalid && s_axil_bready;
     bit ar_hs = s_axil_arvalid && s_axil_arready;
     bit r_hs = s_axil_rvalid && s_axil_rready;
+    if (ar_hs && cur_op.pair && !(aw_held && w_held && !b_waiting))
+      fail("paired read not in the cycle of its write");
     if (s_axil_awready !== !aw_held) fail($sformatf("s_axil_awready expected %0b", !aw_held));
     if (s_axil_wready !== !w_held) fail($sformatf("s_axil_wready expected %0b", !w_held));
     if (s_axil_bvalid !== b_waiting) fail($sformatf("s_axil_bvalid expected %0b", b_waiting));
@@ -306,17 +396,33 @@ module tb_funnel #(
     end
     if (b_hs) begin
       b_waiting = 0;
-      bus_result[cur_op.id] = {s_axil_bresp, 32'h0};
       if (s_axil_bresp == RespSlverr) slverr_seen++;
-      bus_busy = 0;
-      bus_ops_done++;
+      if (cur_op.pair) begin
+        pair_write_resp[cur_op.id] = s_axil_bresp;
+        pair_b_done = 1;
+      end else begin
+        bus_result[cur_op.id] = {s_axil_bresp, 32'h0};
+        bus_busy = 0;
+        bus_ops_done++;
+      end
     end
     if (r_hs) begin
       r_waiting = 0;
-      bus_result[cur_op.id] = {s_axil_rresp, s_axil_rdata};
       if (s_axil_rresp == RespSlverr) slverr_seen++;
+      if (cur_op.pair) begin
+        pair_read_result = {s_axil_rresp, s_axil_rdata};
+        pair_r_done = 1;
+      end else begin
+        bus_result[cur_op.id] = {s_axil_rresp, s_axil_rdata};
+        bus_busy = 0;
+        bus_ops_done++;
+      end
+    end
+    if (bus_busy && cur_op.pair && pair_b_done && pair_r_done) begin
+      bus_result[cur_op.id] = pair_read_result;
       bus_busy = 0;
       bus_ops_done++;
+      pairs_done++;
     end
     if (ar_hs) begin
       r_waiting = 1;
@@ -337,14 +443,21 @@ module tb_funnel #(
 
   task automatic bus_drive();
     if (!bus_busy && bus_queue.size() > 0) begin
-      cur_op   = bus_queue.pop_front();
+      cur_op = bus_queue.pop_front();
       bus_busy = 1;
-      aw_sent  = 0;
-      w_sent   = 0;
-      ar_sent  = 0;
+      aw_sent = 0;
+      w_sent = 0;
+      ar_sent = 0;
       aw_delay = rnd_range(0, 3);
-      w_delay  = rnd_range(0, 3);
+      w_delay = rnd_range(0, 3);
       ar_delay = rnd_range(0, 3);
+      pair_b_done = 0;
+      pair_r_done = 0;
+      if (bus_exact) begin
+        aw_delay = 0;
+        w_delay  = 0;
+        ar_delay = 0;
+      end
     end
     s_axil_awvalid = 0;
     s_axil_wvalid  = 0;
@@ -354,17 +467,19 @@ module tb_funnel #(
       s_axil_wvalid  = !w_sent && w_delay == 0;
       if (aw_delay > 0) aw_delay--;
       if (w_delay > 0) w_delay--;
+      // the paired read: AR in the cycle after both AW and W went in, the write's perform cycle
+      if (cur_op.pair) s_axil_arvalid = !ar_sent && aw_sent && w_sent;
     end
     if (bus_busy && !cur_op.is_write) begin
       s_axil_arvalid = !ar_sent && ar_delay == 0;
       if (ar_delay > 0) ar_delay--;
     end
     s_axil_awaddr = cur_op.addr;
-    s_axil_araddr = cur_op.addr;
+    s_axil_araddr = cur_op.pair ? cur_op.pair_addr : cur_op.addr;
     s_axil_wdata  = cur_op.data;
     s_axil_wstrb  = cur_op.strb;
-    s_axil_bready = chance(600);
-    s_axil_rready = chance(600);
+    s_axil_bready = chance(600) || bus_exact;
+    s_axil_rready = chance(600) || bus_exact;
     s_axil_awprot = 3'(rnd());
     s_axil_arprot = 3'(rnd());
   endtask
@@ -384,7 +499,8 @@ module tb_funnel #(
   task automatic drive_inputs();
     rst_n = stim_rst_n;
     for (int i = 0; i < N; i++) begin
-      if (!src_presenting[i] && !src_stop && chance(busy_pm[i])) begin
+      if (scripted) scripted_source(i);
+      else if (!src_presenting[i] && !src_stop && chance(busy_pm[i])) begin
         next_record(i);
         src_presenting[i] = 1;
         src_offered[i]++;
@@ -397,8 +513,17 @@ module tb_funnel #(
     case (tready_mode)
       0: m_axis_tready = 1;
       1: m_axis_tready = chance(600);
-      default: m_axis_tready = ((cycle / 37) % 3 == 0) ? 1'b0 : chance(900);
+      2: m_axis_tready = ((cycle / 37) % 3 == 0) ? 1'b0 : chance(900);
+      3: m_axis_tready = chance(800);
+      default: m_axis_tready = sink_ready;
     endcase
+    // tready low exactly while a SOURCE beat is on m_axis, for src_stall cycles of each
+    if (src_stall > 0 && m_axis_tvalid === 1'b1 && m_axis_tdata[3:0] == RecSource &&
+        src_stall_cycles < src_stall) begin
+      m_axis_tready = 0;
+      src_stall_cycles++;
+      source_stall_cycles++;
+    end
     bus_drive();
   endtask
 
@@ -496,6 +621,14 @@ module tb_funnel #(
     end
     if (irq !== model.irq) fail($sformatf("irq expected %0b got %b", model.irq, irq));
     if (m_axis_tvalid && m_axis_tready) begin
+      beat_t beat;
+      beat.tid = int'(m_axis_tid);
+      beat.data = '0;
+      beat.data[W-1:0] = m_axis_tdata;
+      beat.last = m_axis_tlast;
+      beat.at = cycle;
+      if (scripted) sink_log.push_back(beat);
+      src_stall_cycles = 0;
       sink_beats++;
       if (m_axis_tdata[3:0] == RecSource) begin
         sink_source_beats++;
@@ -602,6 +735,7 @@ module tb_funnel #(
   // the reset would never be answered. An access posted meanwhile starts in the reset and is
   // taken after it.
   bit reset_pending;
+  longint reset_end_cycle;  // the bench cycle of funnel time 0 after the last reset
   task automatic do_reset(int cycles_low);
     reset_pending = 1;
     while (!bus_idle()) @(negedge clk);
@@ -609,6 +743,7 @@ module tb_funnel #(
     for (int i = 0; i < N; i++) if (chance(500)) source_restart(i);
     wait_cycles(cycles_low);
     stim_rst_n = 1;
+    reset_end_cycle = cycle;
     reset_pending = 0;
   endtask
 
@@ -647,13 +782,58 @@ module tb_funnel #(
           3: value = 16;
           default: value = rnd() & 32'h1F;
         endcase
-        write_resp(RegHold, value, 4'hF);
+        if (hold_wide) begin
+          bit [3:0] strb = chance(700) ? 4'hF : 4'(rnd());
+          case (rnd_range(
+              0, 5
+          ))
+            0: value = 32'h0000_00FF;
+            1: value = 32'h0000_0100;
+            2: value = 32'h0000_FFFF;
+            3: value = rnd();
+            default: ;
+          endcase
+          write_resp(RegHold, value, strb);
+        end else write_resp(RegHold, value, 4'hF);
       end else if (pick < 80 && malformed_pm > 0) begin
         write_resp(RegErrSticky, rnd(), 4'(rnd()));
         if (chance(500)) write_resp(RegIrqStatus, 1, 4'hF);
         if (chance(300)) write_resp(RegIrqEnable, chance(700), 4'hF);
       end else if (pick < 85 && read_ops) begin
         write_resp(RegCtrl, {23'h0, 1'b1, 8'hFF}, 4'h3);  // clear counters, everything enabled
+      end else if (pair_ops) begin
+        // a write and a read in one cycle
+        bit [11:0] waddr, raddr;
+        bit [31:0] value = rnd();
+        bit [31:0] rdata;
+        bit [1:0] wresp, rresp;
+        int i = rnd_range(0, N - 1);
+        case (rnd_range(
+            0, 5
+        ))
+          0: begin
+            waddr = RegCtrl;
+            value[7:0] = chance(600) ? 8'hFF : value[7:0];
+            value[8] = chance(300);
+          end
+          1: begin
+            waddr = RegHold;
+            value = value & 32'h1F;
+          end
+          2: waddr = RegIrqStatus;
+          3: waddr = RegErrSticky;
+          4: waddr = RegIrqEnable;
+          default: waddr = 12'(rnd_range(0, 15) * 4);
+        endcase
+        case (rnd_range(
+            0, 3
+        ))
+          0: raddr = waddr;
+          1: raddr = RegStatus;
+          2: raddr = RegTimeLo;
+          default: raddr = counter_addr(i, rnd_range(0, 3));
+        endcase
+        axil_pair(waddr, value, chance(800) ? 4'hF : 4'(rnd()), raddr, wresp, rdata, rresp);
       end
     end
   endtask
@@ -687,6 +867,620 @@ module tb_funnel #(
     write_resp(RegHold, 32'h0000_0010, 4'hF);
   endtask
 
+  // ------------------------------------------------------------------ directed tests
+  // Each scenario states the beats it expects, derived from doc/funnel.rst by hand, as a
+  // list of tokens: S<i> and C<i> an opening and a closing SOURCE record on tid i (the
+  // closing one with tlast), <i>.<n> record n of source i, an L suffix for tlast. The
+  // reference checks every cycle besides.
+  task automatic until_cycle(longint c);
+    while (cycle < c) @(negedge clk);
+  endtask
+
+  task automatic bus_settle();
+    while (!bus_idle()) @(negedge clk);
+  endtask
+
+  // A write performed in cycle c (bus_exact: AW and W in c - 1).
+  task automatic write_at(longint c, bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+    bus_settle();
+    if (cycle > c - 1) fail($sformatf("directed: write of 0x%03h for cycle %0d is late", addr, c));
+    until_cycle(c - 1);
+    void'(bus_post(1, addr, data, strb));
+  endtask
+
+  // A read performed in cycle c (its AR handshake); returns the data.
+  task automatic read_at(longint c, bit [11:0] addr, output bit [31:0] data);
+    bit [1:0] resp;
+    int id;
+    bus_settle();
+    if (cycle > c) fail($sformatf("directed: read of 0x%03h for cycle %0d is late", addr, c));
+    until_cycle(c);
+    id = bus_post(0, addr, 0, 0);
+    bus_wait(id, data, resp);
+  endtask
+
+  task automatic read_expect(bit [11:0] addr, bit [31:0] value, string what);
+    bit [31:0] data;
+    bit [ 1:0] resp;
+    axil_read(addr, data, resp);
+    if (resp !== RespOkay || data !== value)
+      fail($sformatf(
+           "%s: read 0x%03h expected %08h OKAY, got %08h resp %b", what, addr, value, data, resp));
+  endtask
+
+  task automatic expect_value(bit [31:0] got, bit [31:0] value, string what);
+    if (got !== value) fail($sformatf("%s: expected %08h got %08h", what, value, got));
+  endtask
+
+  function automatic bit [11:0] counter_addr(int i, int k);
+    return 12'(256 + 16 * i + 4 * k);
+  endfunction
+
+  // Compares the next beats of the sink with the tokens of exp.
+  task automatic expect_beats(string what, string exp);
+    string toks[$];
+    string tok;
+    longint limit = cycle + 4000;
+    tok = "";
+    for (int k = 0; k <= exp.len(); k++) begin
+      if (k == exp.len() || exp.getc(k) == 8'd32) begin
+        if (tok.len() > 0) toks.push_back(tok);
+        tok = "";
+      end else tok = {tok, string'(exp.getc(k))};
+    end
+    while (sink_log.size() - sink_mark < toks.size() && cycle < limit) @(negedge clk);
+    foreach (toks[k]) begin
+      string t = toks[k];
+      bit last = 0, is_source = 0, close = 0;
+      int src, num = 0, dot = -1;
+      beat_t b;
+      string got;
+      if (sink_mark + k >= sink_log.size()) begin
+        fail($sformatf("%s: beat %0d (%s) never came (expected: %s)", what, k, t, exp));
+        return;
+      end
+      b = sink_log[sink_mark+k];
+      if (b.data[3:0] == RecSource && b.data[63:9] == 0 && b.data[8])
+        got = $sformatf("C%0d%s", b.tid, b.last ? "" : " without tlast");
+      else if (b.data[3:0] == RecSource && b.data[63:9] == 0)
+        got = $sformatf("S%0d%s", b.tid, b.last ? "L" : "");
+      else got = $sformatf("%0d.%0d%s", b.tid, int'(b.data[63:32]) % 1000, b.last ? "L" : "");
+      if (t.getc(t.len() - 1) == 8'd76) begin  // L
+        last = 1;
+        t = t.substr(0, t.len() - 2);
+      end
+      if (t.getc(0) == 8'd83 || t.getc(0) == 8'd67) begin  // S, C
+        is_source = 1;
+        close = t.getc(0) == 8'd67;
+        if (close) last = 1;  // a closing SOURCE record always carries tlast
+        src = t.substr(1, t.len() - 1).atoi();
+      end else begin
+        for (int c = 0; c < t.len(); c++) if (t.getc(c) == 8'd46) dot = c;
+        src = t.substr(0, dot - 1).atoi();
+        num = t.substr(dot + 1, t.len() - 1).atoi();
+      end
+      // (a SOURCE record's TIME is checked by the reference in its emission cycle)
+      if (b.tid != src || b.last != last ||
+          (is_source && (b.data[3:0] != RecSource || b.data[6:4] != 3'(src) || b.data[8] != close ||
+           b.data[63:9] != 0)) ||
+          (!is_source && b.data[63:32] != 32'(src * 1000 + num)))
+        fail($sformatf(
+             "%s: beat %0d (m_axis cycle %0d) expected %s got %s (expected: %s)",
+             what,
+             k,
+             b.at,
+             toks[k],
+             got,
+             exp
+             ));
+    end
+    sink_mark += toks.size();
+    if (verbose > 0) $display("cycle %0d: %s: %s", cycle, what, exp);
+  endtask
+
+  // No beat beyond the ones checked.
+  task automatic expect_quiet(string what, int cycles_quiet);
+    wait_cycles(cycles_quiet);
+    if (sink_log.size() != sink_mark) begin
+      beat_t b = sink_log[sink_mark];
+      fail($sformatf(
+           "%s: unexpected beat tid %0d data %h last %0b at cycle %0d",
+           what,
+           b.tid,
+           b.data[W-1:0],
+           b.last,
+           b.at
+           ));
+    end
+  endtask
+
+  task automatic sources_idle();
+    bit busy = 1;
+    while (busy) begin
+      busy = 0;
+      for (int i = 0; i < N; i++) if (src_presenting[i] || scr_q[i].size() > 0) busy = 1;
+      if (busy) @(negedge clk);
+    end
+  endtask
+
+  task automatic scenario_reset();
+    sources_idle();
+    bus_settle();
+    sink_ready = 1;
+    src_stall  = 0;
+    do_reset(2);
+    wait_cycles(3);
+    sink_mark = sink_log.size();
+  endtask
+
+  // The run framing's corners, one after the other; each scenario starts from the state the
+  // previous one left (named in its comment).
+  task automatic directed_framing();
+    string exp;
+    longint x;
+    bit [7:0] mask = model.source_mask();
+    // ---- every source starts in the same cycle: round-robin from input 0 after reset; the
+    // last run has no other input waiting at its last record, so it stays open without tlast
+    scenario_reset();
+    x = cycle + 1;
+    for (int i = 0; i < N; i++) begin
+      offer(i, 1, RecStart, 0, x);
+      offer(i, 2, 4'd2, 0, x);
+    end
+    exp = "";
+    for (int i = 0; i < N; i++)
+      exp = {exp, $sformatf("S%0d %0d.1 %0d.2%s ", i, i, i, (i < N - 1) ? "L" : "")};
+    expect_beats("every source starts in one cycle", exp);
+    expect_quiet("every source starts in one cycle", 10);
+    read_expect(RegStatus, 32'(N - 1) | 32'h8 | (32'(mask) << 8), "STATUS, last run left open");
+    for (int i = 0; i < N; i++) read_expect(counter_addr(i, 0), 2, "PASSED after the start");
+    if (N < 2) return;
+    // ---- run open on N-1, empty. The run-end decision in the cycle its input's last record
+    // is emitted: a record written into that input in the same cycle means it is not final
+    x = cycle + 1;
+    offer(0, 3, 4'd2, 0, x);
+    offer(1, 3, 4'd2, 0, x + 1);
+    offer(0, 4, 4'd2, 0, x + 3);  // taken in the cycle 0.3 is emitted
+    expect_beats("same-cycle write: not final", $sformatf("C%0d S0 0.3 0.4L S1 1.3", N - 1));
+    expect_quiet("same-cycle write: not final", 10);
+    // ---- run open on 1, empty. The same without the write: 0.5 is final and ends the run
+    x = cycle + 1;
+    offer(0, 5, 4'd2, 0, x);
+    offer(1, 4, 4'd2, 0, x + 1);
+    expect_beats("final record with another waiting", "C1 S0 0.5L S1 1.4");
+    expect_quiet("final record with another waiting", 10);
+    // ---- run open on 1, empty. Back-to-back tlast on two sources: every run ends at its tlast
+    // while the other waits; the last record's tlast is not passed on (no other input waits)
+    x = cycle + 1;
+    offer(0, 6, 4'd2, 1, x);
+    offer(0, 7, 4'd2, 1, x);
+    offer(1, 5, 4'd2, 1, x);
+    offer(1, 6, 4'd2, 1, x);
+    expect_beats("back-to-back tlast", "1.5L S0 0.6L S1 1.6L S0 0.7");
+    expect_quiet("back-to-back tlast", 10);
+    // ---- run open on 0, empty. m_axis_tready low exactly on the SOURCE beats (closing and
+    // opening), the inputs loaded while the output stalls, so no record is written behind
+    // the head of a run and the framing does not depend on the stall
+    x = cycle;
+    sink_ready = 0;
+    offer(0, 8, 4'd2, 0, x);
+    offer(0, 9, 4'd2, 0, x);
+    offer(1, 7, 4'd2, 0, x);
+    offer(1, 8, 4'd2, 0, x);
+    wait_cycles(8);
+    source_stall_cycles = 0;
+    src_stall = 2;
+    sink_ready = 1;
+    expect_beats("tready low on SOURCE beats", "0.8 0.9L S1 1.7 1.8");
+    wait_cycles(4);
+    offer(0, 10, 4'd2, 0, cycle);
+    expect_beats("tready low on closing and opening SOURCE beats", "C1 S0 0.10");
+    expect_quiet("tready low on SOURCE beats", 10);
+    if (source_stall_cycles != 6)
+      fail($sformatf("SOURCE beats held %0d cycles, 6 expected", source_stall_cycles));
+    src_stall = 0;
+  endtask
+
+  // Malformed records as the first and the last record of a run; the check's counters,
+  // sticky bits and session state.
+  task automatic directed_malformed();
+    longint x;
+    bit [31:0] sticky;
+    scenario_reset();
+    write_resp(RegIrqEnable, 1, 4'hF);
+    x = cycle + 1;
+    offer(0, 1, 4'd2, 0, x);  // FIRST: no START at the session's start
+    offer(0, 2, RecEnd, 0, x);  // END_NO_LAST
+    offer(1, 1, 4'd9, 0, x);  // TYPE
+    offer(1, 2, RecStart, 1, x);
+    if (N > 1) expect_beats("malformed first and last of a run", "S0 0.1 0.2L S1 1.1 1.2");
+    else expect_beats("malformed first and last of a run", "S0 0.1 0.2");
+    expect_quiet("malformed first and last of a run", 10);
+    sticky = (N > 1) ? 32'h0001_0102 : 32'h0001_0100;
+    read_expect(RegErrSticky, sticky, "ERR_STICKY: FIRST and END_NO_LAST on 0, TYPE on 1");
+    read_expect(counter_addr(0, 3), 2, "MALFORMED_0");
+    if (N > 1) read_expect(counter_addr(1, 3), 1, "MALFORMED_1");
+    read_expect(RegIrqStatus, 1, "IRQ_STATUS.MALFORMED");
+    read_expect(RegStatus, (N > 1) ? 32'h0000_0209 : 32'h0000_0008,
+                "STATUS: session 0 closed by its END, session 1 opened by START");
+    // ---- run open on 1 (on 0 with one source), empty: a type-8 record with tlast is the last
+    // record of a run and looks like a SOURCE record
+    x = cycle + 1;
+    offer(0, 3, 4'd8, 1, x);
+    offer(1, 3, 4'd2, 0, x + 1);
+    if (N > 1) expect_beats("type-8 record ends a run", "C1 S0 0.3L S1 1.3");
+    else expect_beats("type-8 record ends a run", "0.3");
+    expect_quiet("type-8 record ends a run", 10);
+    read_expect(RegErrSticky, sticky | 32'h1, "ERR_STICKY: TYPE on 0");
+    read_expect(counter_addr(0, 3), 3, "MALFORMED_0 after the type-8 record");
+  endtask
+
+  // Disables: a run whose input is disabled with records queued, or empty; a record stalled
+  // by a full input when the input is disabled; disable and enable in a handshake cycle.
+  task automatic directed_disable();
+    longint x, p, q;
+    bit [7:0] mask = model.source_mask();
+    int s = (N > 1) ? 1 : 0;  // the input of the first two cases
+    bit [31:0] data;
+    scenario_reset();
+    offer(s, 1, RecStart, 0, cycle);
+    if (N > 1) offer(0, 1, RecStart, 0, cycle);
+    expect_beats("disable: set-up", (N > 1) ? "S0 0.1L S1 1.1" : "S0 0.1");
+    // ---- run open on s, empty: output stalled with one record of s in the slice and one
+    // queued, then s disabled: its last queued record ends the run with tlast, though no
+    // other input waits
+    x = cycle;
+    sink_ready = 0;
+    offer(s, 4, 4'd2, 0, x);
+    offer(s, 5, 4'd2, 0, x);
+    wait_cycles(5);
+    write_resp(RegCtrl, 32'(mask & ~(8'd1 << s)), 4'h1);
+    wait_cycles(3);
+    sink_ready = 1;
+    expect_beats("disabled input's last queued record", $sformatf("%0d.4 %0d.5L", s, s));
+    expect_quiet("disabled input's last queued record", 10);
+    // run closed on s; session: input 0's START (s > 0), s's cleared by the disable
+    read_expect(RegStatus, 32'(s) | ((N > 1) ? 32'h100 : 32'h0), "STATUS after the run ended");
+    // ---- s disabled: a record is discarded, not checked; enabled again, the session starts
+    // anew (FIRST); a run on it, then the disable closes it with a closing SOURCE record
+    offer(s, 6, 4'd2, 0, cycle);
+    expect_quiet("record of a disabled input", 10);
+    read_expect(counter_addr(s, 1), 1, "DISCARDED of the disabled input");
+    write_resp(RegCtrl, 32'(mask), 4'h1);
+    offer(s, 7, 4'd2, 0, cycle + 2);
+    expect_beats("record after re-enable", $sformatf("S%0d %0d.7", s, s));
+    read_expect(counter_addr(s, 3), 1, "MALFORMED (FIRST) after re-enable");
+    write_resp(RegCtrl, 32'(mask & ~(8'd1 << s)), 4'h1);
+    expect_beats("disable of an open, empty run", $sformatf("C%0d", s));
+    expect_quiet("disable of an open, empty run", 10);
+    write_resp(RegCtrl, 32'(mask), 4'h1);
+    // ---- run closed. Input 0 full and a further record stalled (tready low) when it is
+    // disabled: the stalled record is taken and discarded, the queued ones go out, the last
+    // with tlast
+    write_resp(RegCtrl, 32'h100 | 32'(mask), 4'h3);  // clear the counters
+    x = cycle;
+    sink_ready = 0;
+    for (int k = 0; k <= IN_DEPTH; k++) offer(0, 10 + k, k == 0 ? RecStart : 4'd2, 0, x);
+    wait_cycles(IN_DEPTH + 6);
+    if (!src_presenting[0] || s_axis_tready[0] !== 1'b0)
+      fail("disable while stalled: the last record is not stalled");
+    read_at(cycle, counter_addr(0, 0), data);
+    expect_value(data, 32'(IN_DEPTH), "PASSED_0 with the input full");
+    write_resp(RegCtrl, 32'(mask & ~8'd1), 4'h1);
+    wait_cycles(3);
+    if (src_presenting[0]) fail("disable while stalled: the stalled record was not taken");
+    read_expect(counter_addr(0, 1), 1, "DISCARDED_0: the stalled record");
+    read_expect(counter_addr(0, 0), 32'(IN_DEPTH), "PASSED_0 after the disable");
+    sink_ready = 1;
+    begin
+      string exp = "S0";
+      for (int k = 0; k < IN_DEPTH; k++)
+      exp = {exp, $sformatf(" 0.%0d%s", 10 + k, k == IN_DEPTH - 1 ? "L" : "")};
+      expect_beats("disable while a record is stalled", exp);
+    end
+    expect_quiet("disable while a record is stalled", 10);
+    write_resp(RegCtrl, 32'h100 | 32'(mask), 4'h3);
+    // ---- run closed on 0. Disabled in the cycle a record is taken: that record is written
+    // (enable is still 1 in that cycle), the next one discarded
+    p = cycle + 6;
+    offer(0, 50, RecStart, 0, p);
+    offer(0, 51, 4'd2, 0, p + 1);
+    write_at(p, RegCtrl, 32'(mask & ~8'd1), 4'h1);
+    expect_beats("disable in a handshake cycle", "S0 0.50L");
+    expect_quiet("disable in a handshake cycle", 10);
+    // ---- enabled in the cycle a record is taken: that one is discarded, the next written
+    // with a session state of 0 (the input was disabled in the cycle before)
+    q = cycle + 6;
+    offer(0, 52, RecStart, 0, q);
+    offer(0, 53, RecStart, 0, q + 1);
+    write_at(q, RegCtrl, 32'(mask), 4'h1);
+    expect_beats("enable in a handshake cycle", "S0 0.53");
+    expect_quiet("enable in a handshake cycle", 10);
+    read_expect(counter_addr(0, 0), 2, "PASSED_0: 0.50 and 0.53");
+    read_expect(counter_addr(0, 1), 2, "DISCARDED_0: 0.51 and 0.52");
+    read_expect(counter_addr(0, 3), 0, "MALFORMED_0: 0.53 is a START");
+  endtask
+
+  // The runs after a HOLD write: n complete runs opened after cycle 'after', each of exactly
+  // len records, the last with tlast, alternating between the two streaming sources.
+  task automatic expect_runs(string what, longint after, int n, int len);
+    int k = sink_mark;
+    int prev_tid = -1;
+    longint limit = (after > cycle ? after : cycle) + 4 * (n + 1) * (len + 2) + 200;
+    for (int r = 0; r < n; r++) begin
+      int tid;
+      // the next opening SOURCE beat after 'after'
+      forever begin
+        while (k >= sink_log.size() && cycle < limit) @(negedge clk);
+        if (k >= sink_log.size()) begin
+          fail($sformatf("%s: run %0d never opened", what, r));
+          return;
+        end
+        if (sink_log[k].at > after && sink_log[k].data[3:0] == RecSource &&
+            sink_log[k].data[63:9] == 0 && !sink_log[k].data[8])
+          break;
+        k++;
+      end
+      tid = sink_log[k].tid;
+      if (tid == prev_tid) fail($sformatf("%s: two runs of source %0d in a row", what, tid));
+      prev_tid = tid;
+      k++;
+      for (int j = 0; j < len; j++) begin
+        while (k >= sink_log.size() && cycle < limit) @(negedge clk);
+        if (k >= sink_log.size()) begin
+          fail($sformatf("%s: run %0d ended after %0d records", what, r, j));
+          return;
+        end
+        if (sink_log[k].tid != tid || sink_log[k].data[3:0] == RecSource ||
+            sink_log[k].last != (j == len - 1))
+          fail($sformatf(
+               "%s: run %0d of source %0d, record %0d of %0d: tid %0d type %0d tlast %0b",
+               what,
+               r,
+               tid,
+               j + 1,
+               len,
+               sink_log[k].tid,
+               sink_log[k].data[3:0],
+               sink_log[k].last
+               ));
+        k++;
+      end
+      after = sink_log[k-1].at;
+    end
+    sink_mark = k;
+  endtask
+
+  // The first beat with tlast after mark: returns its m_axis cycle and tid.
+  task automatic next_tlast(output longint at, output int tid);
+    longint limit = cycle + 1000;
+    int k = sink_mark;
+    at  = -1;
+    tid = -1;
+    forever begin
+      while (k >= sink_log.size() && cycle < limit) @(negedge clk);
+      if (k >= sink_log.size()) return;
+      if (sink_log[k].last) begin
+        at = sink_log[k].at;
+        tid = sink_log[k].tid;
+        sink_mark = k + 1;
+        return;
+      end
+      k++;
+    end
+  endtask
+
+  // HOLD written during runs: lowered below the run's count (the run ends at the next
+  // emission), byte strobes, 1 and 0. Two sources stream one record a cycle.
+  task automatic directed_hold();
+    longint p, at;
+    int tid;
+    scenario_reset();
+    write_resp(RegHold, 0, 4'hF);
+    scr_stream_next[0] = 1;
+    scr_stream_next[1] = 1;
+    scr_streaming[0]   = 1;
+    scr_streaming[1]   = 1;
+    // HOLD 0: the run on 0 goes on while both inputs stream
+    wait_cycles(40);
+    for (int k = sink_mark; k < sink_log.size(); k++)
+      if (sink_log[k].last) fail("HOLD 0: a run ended while its input streams");
+    // HOLD 5 written at p, the run's count far above it: the emission in p still sees HOLD 0,
+    // the one in p + 1 ends the run (on m_axis in p + 2)
+    p = cycle + 4;
+    write_at(p, RegHold, 5, 4'hF);
+    next_tlast(at, tid);
+    if (at != p + 2 || tid != 0)
+      fail($sformatf(
+           "HOLD lowered mid-run at cycle %0d: tlast at cycle %0d on tid %0d, expected %0d on 0",
+           p,
+           at,
+           tid,
+           p + 2
+           ));
+    expect_runs("HOLD 5", p, 4, 5);
+    // byte 1 alone: HOLD 0x0105
+    p = cycle + 4;
+    write_at(p, RegHold, 32'hFFFF_0100, 4'h2);
+    expect_runs("HOLD 0x0105 by byte 1", p + 300, 2, 261);
+    // byte 0 alone: HOLD 0x0100
+    p = cycle + 4;
+    write_at(p, RegHold, 32'h0000_FF00, 4'h1);
+    expect_runs("HOLD 0x0100 by byte 0", p + 300, 2, 256);
+    read_expect(RegHold, 32'h0000_0100, "HOLD after the strobed writes");
+    p = cycle + 4;
+    write_at(p, RegHold, 1, 4'hF);
+    expect_runs("HOLD 1", p + 300, 4, 1);
+    scr_streaming[0] = 0;
+    scr_streaming[1] = 0;
+    sources_idle();
+    wait_cycles(20);
+    sink_mark = sink_log.size();
+  endtask
+
+  // One source: HOLD has no effect, the run lasts until the input is disabled.
+  task automatic directed_single();
+    string exp = "S0";
+    scenario_reset();
+    write_resp(RegHold, 1, 4'hF);
+    for (int k = 1; k <= 30; k++) begin
+      offer(0, k, k == 1 ? RecStart : 4'd2, k % 7 == 0, cycle + 2 * k);
+      exp = {exp, $sformatf(" 0.%0d", k)};
+    end
+    expect_beats("one source, HOLD 1, tlast on some records", exp);
+    expect_quiet("one source", 10);
+    write_resp(RegCtrl, 0, 4'h1);
+    expect_beats("one source disabled", "C0");
+    write_resp(RegCtrl, 1, 4'h1);
+  endtask
+
+  // Register accesses racing the events they count or clear.
+  task automatic directed_races();
+    longint p;
+    bit [31:0] data, rdata;
+    bit [1:0] wresp, rresp;
+    bit [7:0] mask = model.source_mask();
+    scenario_reset();
+    // CLEAR_COUNTERS in the cycle a record is taken: PASSED reads 1
+    offer(0, 1, RecStart, 0, cycle + 1);
+    wait_cycles(4);
+    p = cycle + 6;
+    offer(0, 2, 4'd2, 0, p);
+    write_at(p, RegCtrl, 32'h100 | 32'(mask), 4'h3);
+    wait_cycles(4);
+    read_expect(counter_addr(0, 0), 1, "PASSED_0 cleared in the cycle of a take");
+    // a read of PASSED in the cycle of a take returns the count before it
+    p = cycle + 6;
+    offer(0, 3, 4'd2, 0, p);
+    read_at(p, counter_addr(0, 0), data);
+    expect_value(data, 1, "PASSED_0 read in the cycle of a take");
+    read_expect(counter_addr(0, 0), 2, "PASSED_0 after the take");
+    // MALFORMED read in the cycle of a malformed take, then CLEAR_COUNTERS in such a cycle
+    p = cycle + 6;
+    offer(0, 4, 4'd0, 0, p);
+    read_at(p, counter_addr(0, 3), data);
+    expect_value(data, 0, "MALFORMED_0 read in the cycle of a malformed take");
+    read_expect(counter_addr(0, 3), 1, "MALFORMED_0 after it");
+    p = cycle + 6;
+    offer(0, 5, 4'd12, 0, p);
+    write_at(p, RegCtrl, 32'h100 | 32'(mask), 4'h3);
+    wait_cycles(4);
+    read_expect(counter_addr(0, 3), 1, "MALFORMED_0 cleared in the cycle of a malformed take");
+    // ERR_STICKY and IRQ_STATUS cleared in the cycle of a new malformed take: they stay set
+    p = cycle + 6;
+    offer(0, 6, 4'd15, 0, p);
+    write_at(p, RegErrSticky, 32'h00FF_FFFF, 4'hF);
+    wait_cycles(4);
+    read_expect(RegErrSticky, 32'h1, "ERR_STICKY cleared in the cycle of a TYPE error");
+    p = cycle + 6;
+    offer(0, 7, 4'd9, 0, p);
+    write_at(p, RegIrqStatus, 1, 4'hF);
+    wait_cycles(4);
+    read_expect(RegIrqStatus, 1, "IRQ_STATUS cleared in the cycle of a malformed take");
+    write_resp(RegIrqStatus, 1, 4'hF);
+    read_expect(RegIrqStatus, 0, "IRQ_STATUS cleared");
+    // STALLED read while the input stalls; TIME_LO and the TIME_HI snapshot at known cycles
+    sink_ready = 0;
+    for (int k = 0; k <= IN_DEPTH + 1; k++) offer(0, 10 + k, 4'd2, 0, cycle);
+    wait_cycles(IN_DEPTH + 8);
+    p = cycle + 2;
+    read_at(p, counter_addr(0, 2), data);
+    read_at(p + 3, counter_addr(0, 2), rdata);
+    expect_value(rdata - data, 3, "STALLED_0 counts every stalled cycle");
+    sink_ready = 1;
+    sources_idle();
+    p = cycle + 2;
+    read_at(p, RegTimeLo, data);
+    expect_value(data, 32'(p - reset_end_cycle), "TIME_LO: the read cycle's time");
+    read_expect(RegTimeHi, 0, "TIME_HI snapshot");
+    // a write and a read in the same cycle: the read returns the value before the write
+    axil_pair(RegHold, 7, 4'hF, RegHold, wresp, rdata, rresp);
+    expect_value(rdata, 16, "HOLD read in the cycle of its write");
+    read_expect(RegHold, 7, "HOLD after the paired write");
+    axil_pair(RegCtrl, 32'(mask & ~8'd1), 4'h1, RegCtrl, wresp, rdata, rresp);
+    expect_value(rdata, 32'(mask), "CTRL read in the cycle of its write");
+    read_expect(RegCtrl, 32'(mask & ~8'd1), "CTRL after the paired write");
+    axil_pair(RegCtrl, 32'(mask), 4'h1, RegStatus, wresp, rdata, rresp);
+    axil_pair(RegIrqEnable, 1, 4'hF, RegIrqEnable, wresp, rdata, rresp);
+    expect_value(rdata, 0, "IRQ_ENABLE read in the cycle of its write");
+    offer(0, 30, 4'd0, 0, cycle);
+    wait_cycles(4);
+    axil_pair(RegErrSticky, 32'hFF_FFFF, 4'hF, RegErrSticky, wresp, rdata, rresp);
+    expect_value(rdata, 1, "ERR_STICKY read in the cycle of its clear");
+    read_expect(RegErrSticky, 0, "ERR_STICKY after the paired clear");
+    axil_pair(RegIrqStatus, 1, 4'hF, RegIrqStatus, wresp, rdata, rresp);
+    expect_value(rdata, 1, "IRQ_STATUS read in the cycle of its clear");
+    read_expect(RegIrqStatus, 0, "IRQ_STATUS after the paired clear");
+    axil_pair(RegCtrl, 32'h100 | 32'(mask), 4'h3, counter_addr(0, 0), wresp, rdata, rresp);
+    expect_value(rdata, 32'(IN_DEPTH + 6), "PASSED_0 read in the cycle of CLEAR_COUNTERS");
+    read_expect(counter_addr(0, 0), 0, "PASSED_0 after the paired clear");
+    axil_pair(RegTimeHi, 0, 4'hF, RegTimeLo, wresp, rdata, rresp);
+    expect_value(32'(wresp), 32'(RespSlverr), "write of TIME_HI paired with a TIME_LO read");
+    axil_pair(12'h00C, 32'hFFFF_FFFF, 4'hF, 12'h01C, wresp, rdata, rresp);
+    expect_value(32'(rresp), 32'(RespSlverr), "read of 0x01C paired with a write of 0x00C");
+    expect_value(32'(wresp), 32'(RespSlverr), "write of 0x00C paired with a read of 0x01C");
+    write_resp(RegHold, 16, 4'hF);
+  endtask
+
+  // Resets against the input handshake: a record offered in the first reset cycle is held
+  // off and taken after the reset; one taken in the cycle before the reset is cleared with
+  // the FIFO.
+  task automatic directed_reset();
+    scenario_reset();
+    offer(0, 1, RecStart, 0, cycle);
+    do_reset(2);
+    wait_cycles(4);
+    sink_mark = 0;
+    while (sink_mark < sink_log.size() && sink_log[sink_mark].at < reset_end_cycle) sink_mark++;
+    expect_beats("record held off by a reset", "S0 0.1");
+    offer(0, 2, RecStart, 0, cycle);
+    wait_cycles(1);
+    do_reset(1);
+    wait_cycles(3);
+    sink_mark = 0;
+    while (sink_mark < sink_log.size() && sink_log[sink_mark].at < reset_end_cycle) sink_mark++;
+    expect_quiet("record taken in the cycle before a reset", 10);
+    read_expect(counter_addr(0, 0), 0, "PASSED_0 after the reset");
+    offer(0, 3, RecStart, 0, cycle);
+    expect_beats("first record after the reset", "S0 0.3");
+  endtask
+
+  // run_count saturation: a run of exactly HOLD = 65535 records, then a run of more than
+  // 65536 records at HOLD 0 ended by a write of HOLD 65535.
+  task automatic directed_long_run();
+    longint p, at;
+    int tid;
+    scenario_reset();
+    write_resp(RegHold, 32'hFFFF, 4'hF);
+    scr_stream_next[0] = 1;
+    scr_streaming[0]   = 1;
+    wait_cycles(4);
+    offer(1, 1, RecStart, 0, cycle);
+    expect_runs("HOLD 65535", 0, 1, 65535);
+    expect_beats("the waiting source", "S1 1.1L");
+    write_resp(RegHold, 0, 4'hF);
+    offer(1, 2, 4'd2, 0, cycle);
+    wait_cycles(70000);
+    for (int k = sink_mark; k < sink_log.size(); k++)
+      if (sink_log[k].last) fail("HOLD 0: the long run ended");
+    p = cycle + 4;
+    write_at(p, RegHold, 32'hFFFF, 4'hF);
+    next_tlast(at, tid);
+    if (at != p + 2 || tid != 0)
+      fail($sformatf(
+           "HOLD 65535 after %0d records: tlast at cycle %0d on tid %0d, expected %0d on 0",
+           sink_log.size(),
+           at,
+           tid,
+           p + 2
+           ));
+    expect_beats("the waiting source after the long run", "S1 1.2L");
+    scr_streaming[0] = 0;
+    sources_idle();
+    wait_cycles(10);
+    sink_mark = sink_log.size();
+  endtask
+
   task automatic drain();
     longint limit = cycle + 20000;
     src_stop = 1;
@@ -716,6 +1510,16 @@ module tb_funnel #(
     reset_ops = $test$plusargs("reset_ops");
     read_ops = !$test$plusargs("no_reads");
     long_sessions = $test$plusargs("long_sessions");
+    pair_ops = $test$plusargs("pair_ops");
+    hold_wide = $test$plusargs("hold_wide");
+    if (!$value$plusargs("src_stall=%d", src_stall)) src_stall = 0;
+    // the directed tests script the sources, the sink and the bus timing from the start
+    scripted = test_name == "directed" || test_name == "long_run";
+    if (scripted) begin
+      bus_exact   = 1;
+      tready_mode = 4;
+      sink_ready  = 1;
+    end
     rng_state = 32'(seed) * 32'd2654435761 + 32'h6b43a9b5;
     if (rng_state == 0) rng_state = 1;
     model = new(N, W, IN_DEPTH);
@@ -794,6 +1598,19 @@ module tb_funnel #(
         if (meas_source_beats + meas_record_beats != meas_cycles)
           fail("all sources busy with tready high: not one beat per cycle");
       end
+      "directed": begin
+        directed_framing();
+        directed_malformed();
+        directed_disable();
+        if (N > 1) directed_hold();
+        else directed_single();
+        directed_races();
+        directed_reset();
+      end
+      "long_run": begin
+        if (N < 2) fail("long_run needs two sources");
+        directed_long_run();
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
@@ -806,6 +1623,10 @@ module tb_funnel #(
         cycle, sink_beats, sink_source_beats, runs_seen, closing_beats, measured_records,
         bus_ops_done, slverr_seen);
     $display("tb_funnel: %0d input cycles with a record held off by a reset", held_in_reset);
+    $display("tb_funnel: %0d paired write and read accesses, %0d cycles of a SOURCE beat stalled",
+             pairs_done, source_stall_cycles);
+    if (pair_ops && pairs_done == 0) fail("no paired access was made");
+    if (src_stall > 0 && source_stall_cycles == 0) fail("no SOURCE beat was stalled");
     if (sink_beats == 0) fail("no beat came out");
     if (reset_ops && held_in_reset == 0) fail("no record was offered in a reset cycle");
     $display("TEST PASSED");
