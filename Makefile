@@ -128,7 +128,8 @@ empty :=
 space := $(empty) $(empty)
 LINT_TBS := tb_top,$(subst $(space),$(comma),$(wildcard tests/tb/*.sv)) \
   tb_funnel,$(subst $(space),$(comma),$(FUNNEL_TB_SV)) tb_funnel_system,$(FUNNEL_DIR)/tb_funnel_system.sv \
-  tb_watch,$(WATCH_DIR)/tb_watch.sv tb_watch_system,$(WATCH_DIR)/tb_watch_system.sv
+  tb_watch,$(WATCH_DIR)/tb_watch.sv tb_watch_system,$(WATCH_DIR)/tb_watch_system.sv \
+  tb_watch_strobes,$(WATCH_DIR)/tb_watch_strobes.sv
 
 lint:
 	@set -e; \

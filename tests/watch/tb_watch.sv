@@ -189,6 +189,7 @@ module tb_watch;
     bit [31:0] data;
     bit [3:0] strb;
     int expect_err;  // -1: judged by the reference alone; 0 or 1: the document's answer
+    bit with_write;  // a read performed only in the cycle a write is performed
   } bus_op_t;
   bus_op_t wq[$];
   bus_op_t rq[$];
@@ -221,6 +222,7 @@ module tb_watch;
     op.data = data;
     op.strb = strb;
     op.expect_err = expect_err;
+    op.with_write = 1'b0;
     wq.push_back(op);
   endtask
 
@@ -231,7 +233,16 @@ module tb_watch;
     op.data = 0;
     op.strb = 0;
     op.expect_err = expect_err;
+    op.with_write = 1'b0;
     rq.push_back(op);
+  endtask
+
+  // A write and a read of the next two queue entries performed in the same cycle.
+  task automatic push_pair(input bit [11:0] waddr, input bit [31:0] wdata, input bit [3:0] wstrb,
+                           input bit [11:0] raddr, input int wexpect = -1, input int rexpect = -1);
+    push_write(waddr, wdata, wstrb, wexpect);
+    push_read(raddr, rexpect);
+    rq[rq.size()-1].with_write = 1'b1;
   endtask
 
   // register addresses of the bad-input cases below
@@ -576,8 +587,8 @@ module tb_watch;
     endcase
   endtask
 
-  // ------------------------------------------------------------------ run
-  string elf, faults;
+  // ------------------------------------------------------------------ run controls
+  string elf, faults, test_name;
   int stages, mem_lat, seed, passes, trace_len, tail, reset_rate, op_rate, bad_rate, noise_rate;
   int min_fires, ready_rate;
   longint ts_base, core_cycle, core_start, max_cycles;
@@ -587,6 +598,1002 @@ module tb_watch;
   int reset_left;
   bit stepped;
   int noise_left;
+
+  // ------------------------------------------------------------------ directed tests
+  // The tap is driven by the test itself (dp_* pins, idle after every cycle) and bus accesses
+  // happen at known cycles. Pins driven in cycle c are judged in capture cycle c + 1 and show
+  // on trig_pulse and trig_out in c + 2. Each scenario states what it expects, derived from
+  // doc/watch.rst by hand; the reference is compared in every cycle besides.
+  bit dir_mode;  // +test=directed or +test=long: the directed tests
+  bit bus_exact;  // AW and W without delay: a write pushed before cycle c is performed in c + 1
+  int pair_rate;  // percent of random operations that are a write and a read in one cycle
+  int n_pairs = 0;
+  bit dp_fetch_valid, dp_decode_fire, dp_exec_fire, dp_exec_kill, dp_exec_redirect;
+  bit dp_wb_en, dp_dmem_valid, dp_dmem_write, dp_pipe_empty;
+  logic [63:0] dp_fetch_pc, dp_decode_pc, dp_exec_target, dp_wb_data;
+  logic [4:0] dp_wb_rd;
+  bit dp_pipe_empty_idle = 1'b1;
+  bit [7:0] obs_pulse[longint];
+  bit obs_out[longint];
+  bit [7:0] exp_pulse[longint];  // pin cycle -> the slots expected to fire
+  bit [31:0] read_log[longint];  // read cycle -> data returned
+  longint read_cycle;
+  int writes_done = 0, reads_done = 0;
+  longint reset_end_cyc;  // the first cycle out of the last reset
+  bit prev_do_reset;
+  int n_dir_checks = 0;
+
+  localparam longint XMask = (XLEN == 64) ? -64'sd1 : 64'h0000_0000_FFFF_FFFF;
+  // program counters above 2^32 at XLEN 64, so that the high halves take part
+  localparam longint PcBase = (XLEN == 64) ? 64'h0000_0004_0000_0000 : 64'h0;
+  localparam bit [11:0] AddrStatus = 12'h01C;
+  localparam bit [11:0] AddrCapCycleLo = 12'h030;
+  localparam bit [11:0] AddrCapCycleHi = 12'h034;
+  localparam bit [11:0] AddrCapPcLo = 12'h038;
+  localparam bit [11:0] AddrCapPcHi = 12'h03C;
+  localparam bit [11:0] AddrCapInfo = 12'h040;
+  localparam int SrcFetch = 0;
+  localparam int SrcIssue = 1;
+  localparam int SrcRetire = 2;
+  localparam int SrcRedirect = 3;
+  localparam int SrcWbData = 4;
+  localparam int SrcWbAny = 5;
+  localparam int SrcDmemWrite = 6;
+  localparam int ModeMaskedEq = 0;
+  localparam int ModeInRange = 1;
+  localparam int ModeOutRange = 2;
+
+  task automatic idle_pins();
+    dp_fetch_valid = 0;
+    dp_decode_fire = 0;
+    dp_exec_fire = 0;
+    dp_exec_kill = 0;
+    dp_exec_redirect = 0;
+    dp_wb_en = 0;
+    dp_dmem_valid = 0;
+    dp_dmem_write = 0;
+    dp_pipe_empty = dp_pipe_empty_idle;
+  endtask
+
+  // One cycle with the pins set by the caller, then idle pins. A single process steps the
+  // cycles (dir_driver), so that the cycle's task has one caller.
+  event tick_done;
+  bit   driver_on;
+  task automatic tick();
+    @(tick_done);
+  endtask
+
+  task automatic dir_driver();
+    forever begin
+      @(negedge clk);
+      if (!driver_on) break;
+      cycle_body();
+      idle_pins();
+      ->tick_done;
+    end
+  endtask
+
+  task automatic ticks(int count);
+    repeat (count) tick();
+  endtask
+
+  task automatic until_cyc(longint c);
+    while (cyc < c) tick();
+  endtask
+
+  task automatic dir_fail(string what);
+    fail($sformatf("directed: %s", what));
+  endtask
+
+  // blocking accesses (the reference judges the response; expect_err is the document's)
+  task automatic wr(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF, int expect_err = 0);
+    int done;
+    while (!bus_idle() || wq.size() != 0) tick();
+    done = writes_done;
+    push_write(addr, data, strb, expect_err);
+    while (writes_done == done) tick();
+  endtask
+
+  task automatic rd(bit [11:0] addr, output bit [31:0] data, input int expect_err = 0);
+    int done;
+    while (!bus_idle() || rq.size() != 0) tick();
+    done = reads_done;
+    push_read(addr, expect_err);
+    while (reads_done == done) tick();
+    data = read_log[read_cycle];
+  endtask
+
+  task automatic rd_expect(bit [11:0] addr, bit [31:0] value, string what);
+    bit [31:0] data;
+    rd(addr, data);
+    n_dir_checks++;
+    if (data !== value)
+      dir_fail($sformatf("%s: read %h returned %h, expected %h", what, addr, data, value));
+  endtask
+
+  // a write performed in cycle c: it goes in at c - 1 (the caller ticks on)
+  task automatic wr_at(longint c, bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF,
+                       int expect_err = 0);
+    while (!bus_idle() || wq.size() != 0) tick();
+    if (cyc > c - 1) dir_fail($sformatf("write of %h for cycle %0d is late", addr, c));
+    until_cyc(c - 1);
+    push_write(addr, data, strb, expect_err);
+  endtask
+
+  // a write and a read performed together in cycle c; returns the read data
+  task automatic pair_at(longint c, bit [11:0] waddr, bit [31:0] wdata, bit [11:0] raddr,
+                         output bit [31:0] data, input int wexpect = 0);
+    int done;
+    while (!bus_idle() || wq.size() != 0 || rq.size() != 0) tick();
+    if (cyc > c - 1) dir_fail($sformatf("paired access for cycle %0d is late", c));
+    until_cyc(c - 1);
+    done = reads_done;
+    push_pair(waddr, wdata, 4'hF, raddr, wexpect, 0);
+    while (reads_done == done || !bus_idle()) tick();
+    if (read_cycle != c) dir_fail($sformatf("paired read in cycle %0d, not %0d", read_cycle, c));
+    data = read_log[read_cycle];
+  endtask
+
+  // the time of cycle c (CAP_CYCLE of a capture in capture cycle c)
+  function automatic longint time_of(longint c);
+    return EXT_TIMEBASE != 0 ? ts_base + c - 1 : c - reset_end_cyc;
+  endfunction
+
+  // A reset of three cycles, with a read of CYCLE_LO waiting in it: performed in the first
+  // cycle after the reset, it returns that cycle's time (own counter 0; with EXT_TIMEBASE the
+  // last reset cycle's ts_value).
+  task automatic dir_reset();
+    int done;
+    while (!bus_idle() || wq.size() != 0 || rq.size() != 0) tick();
+    in_reset   = 1'b1;
+    reset_left = 3;
+    tick();
+    done = reads_done;
+    push_read(12'h050, 0);
+    while (in_reset) tick();
+    while (reads_done == done) tick();
+    n_dir_checks++;
+    if (read_cycle != reset_end_cyc)
+      dir_fail($sformatf("CYCLE_LO read in cycle %0d, not %0d", read_cycle, reset_end_cyc));
+    else if (read_log[read_cycle] !== 32'(time_of(reset_end_cyc)))
+      dir_fail($sformatf(
+               "CYCLE_LO in the first cycle after reset: %h, expected %h",
+               read_log[read_cycle],
+               32'(time_of(
+                   reset_end_cyc
+               ))
+               ));
+    ticks(2);
+    exp_pulse.delete();
+  endtask
+
+  // ---- the other sources' events: redirect targets (not killed), write-back data and any
+  // write-back to CFG.RD (never to x0), stores with a known head
+  task automatic dir_sources();
+    longint c, t = PcBase + 'h7770, d = (XLEN == 64) ? 64'h8765_4321_0000_00A5 : 64'hA5;
+    dir_reset();
+    cfg_cmp(0, SrcRedirect, ModeMaskedEq, 0, t, XMask);
+    cfg_slot(0, 0, 0, 1, 0, 0, 0);
+    enables(1, 1);
+    c = cyc;
+    dp_exec_fire = 1;  // an underrun as well: nothing in flight
+    dp_exec_redirect = 1;
+    dp_exec_target = t;
+    exp_pulse[cyc] = 1;
+    tick();
+    dp_exec_fire = 1;
+    dp_exec_redirect = 1;
+    dp_exec_kill = 1;
+    dp_exec_target = t;
+    tick();
+    dp_exec_redirect = 1;
+    dp_exec_target   = t;
+    tick();
+    dp_exec_fire = 1;
+    dp_exec_redirect = 1;
+    dp_exec_target = t + 4;
+    tick();
+    check_pulses(c, cyc - 1, 8'h1, "REDIRECT_TARGET: not killed, fired, target matched");
+    enables(0, 0);
+    cfg_cmp(0, SrcWbData, ModeMaskedEq, 7, d, XMask);
+    enables(1, 1);
+    c = cyc;
+    dp_wb_en = 1;
+    dp_wb_rd = 7;
+    dp_wb_data = d;
+    exp_pulse[cyc] = 1;
+    tick();
+    dp_wb_en   = 1;
+    dp_wb_rd   = 7;
+    dp_wb_data = d ^ 64'h1;
+    tick();
+    dp_wb_en   = 1;
+    dp_wb_rd   = 6;
+    dp_wb_data = d;
+    tick();
+    dp_wb_rd   = 7;
+    dp_wb_data = d;
+    tick();
+    check_pulses(c, cyc - 1, 8'h1, "WB_DATA: enable, rd and data");
+    enables(0, 0);
+    cfg_cmp(0, SrcWbAny, ModeMaskedEq, 0, 0, XMask);
+    enables(1, 1);
+    c = cyc;
+    dp_wb_en = 1;
+    dp_wb_rd = 0;
+    dp_wb_data = 0;
+    tick();
+    check_pulses(c, cyc - 1, 8'h1, "WB_ANY with CFG.RD 0: no event");
+    enables(0, 0);
+    cfg_cmp(0, SrcDmemWrite, ModeMaskedEq, 0, PcBase + 'h7000, XMask);
+    enables(1, 1);
+    dp_pipe_empty_idle = 0;
+    dp_pipe_empty = 0;
+    c = cyc;
+    dp_decode_fire = 1;  // the store issues
+    dp_decode_pc = PcBase + 'h7000;
+    tick();
+    dp_dmem_valid = 1;  // a load by it: no event
+    tick();
+    dp_dmem_valid  = 1;
+    dp_dmem_write  = 1;
+    exp_pulse[cyc] = 1;
+    tick();
+    dp_dmem_valid  = 1;
+    dp_dmem_write  = 1;
+    dp_exec_fire   = 1;
+    exp_pulse[cyc] = 1;
+    tick();
+    dp_dmem_valid = 1;  // nothing in flight: no head, no event
+    dp_dmem_write = 1;
+    tick();
+    check_pulses(c, cyc - 1, 8'h1, "DMEM_WRITE: the store's pc while it is the head");
+    dp_pipe_empty_idle = 1;
+  endtask
+
+  task automatic cfg_cmp(int i, int src, int mode, int rdx, longint a, longint b);
+    wr(cmp_addr(i, 0), 32'(src) | (32'(mode) << 4) | (32'(rdx) << 8));
+    wr(cmp_addr(i, 4), a[31:0]);
+    if (XLEN == 64) wr(cmp_addr(i, 8), a[63:32]);
+    wr(cmp_addr(i, 12), b[31:0]);
+    if (XLEN == 64) wr(cmp_addr(i, 16), b[63:32]);
+  endtask
+
+  task automatic cfg_slot(int i, bit and_next, bit seq_en, bit out_en, int arm, int count,
+                          int window);
+    wr(slot_addr(i, 0), {16'(count), 9'd0, 3'(arm), 1'b0, out_en, seq_en, and_next});
+    wr(slot_addr(i, 4), 32'(window));
+  endtask
+
+  task automatic enables(bit [7:0] cmps, bit [7:0] slots);
+    wr(AddrCmpEnable, 32'(cmps));
+    wr(AddrSlotEnable, 32'(slots));
+  endtask
+
+  function automatic bit [7:0] all_slots();
+    return 8'((1 << NUM_CMP) - 1);
+  endfunction
+
+  // pins of one cycle
+  task automatic pin_fetch(longint pc);
+    dp_fetch_valid = 1;
+    dp_fetch_pc = pc;
+  endtask
+  // an issue that completes in the same cycle: with nothing else in flight, a retire
+  task automatic pin_issue_done(longint pc);
+    dp_decode_fire = 1;
+    dp_decode_pc   = pc;
+    dp_exec_fire   = 1;
+  endtask
+
+  // Compares trig_pulse for the pin cycles from .. to with exp_pulse (0 where not set);
+  // trig_out with the slots of out_mask among them.
+  task automatic check_pulses(longint from, longint to, bit [7:0] out_mask, string what);
+    until_cyc(to + 3);
+    for (longint c = from; c <= to; c++) begin
+      bit [7:0] want = exp_pulse.exists(c) ? exp_pulse[c] : 8'h0;
+      bit [7:0] got = obs_pulse.exists(c + 2) ? obs_pulse[c+2] : 8'hFF;
+      want = want & all_slots();
+      n_dir_checks++;
+      if (got !== want)
+        dir_fail($sformatf(
+                 "%s: pins of cycle %0d: trig_pulse %b in cycle %0d, expected %b",
+                 what,
+                 c,
+                 got,
+                 c + 2,
+                 want
+                 ));
+      if (obs_out[c+2] !== ((want & out_mask) != 0))
+        dir_fail($sformatf(
+                 "%s: pins of cycle %0d: trig_out %b, expected %b",
+                 what,
+                 c,
+                 obs_out[c+2],
+                 (want & out_mask) != 0
+                 ));
+    end
+    exp_pulse.delete();
+  endtask
+
+  // ---- range edges, masks and AND pairs
+  task automatic dir_ranges();
+    longint c0;
+    longint fpc[8] = '{'h0FFF, 'h1000, 'h100F, 'h1010, 'h1000, 'h100F, 'h1010, 'h1000};
+    longint dpc[8] = '{'h1FFF, 'h2000, 'h2007, 'h2008, 'h1FFF, 'h2008, 'h1FFF, 'h1FFF};
+    bit fv[8] = '{1, 1, 1, 1, 1, 1, 1, 0};
+    bit [7:0] want[8] = '{2, 0, 0, 2, 3, 3, 2, 2};
+    dir_reset();
+    if (NUM_CMP >= 2) begin
+      // comparator 0: fetch pc in [A, B); 1: issue pc outside [A, B); slot 0 ANDs them
+      cfg_cmp(0, SrcFetch, ModeInRange, 0, PcBase + 'h1000, PcBase + 'h1010);
+      cfg_cmp(1, SrcIssue, ModeOutRange, 0, PcBase + 'h2000, PcBase + 'h2008);
+      cfg_slot(0, 1, 0, 1, 0, 0, 0);
+      cfg_slot(1, 0, 0, 0, 0, 0, 0);
+      enables(3, 3);
+      c0 = cyc;
+      for (int k = 0; k < 8; k++) begin
+        if (fv[k]) pin_fetch(PcBase + fpc[k]);
+        else dp_fetch_pc = PcBase + fpc[k];
+        pin_issue_done(PcBase + dpc[k]);
+        exp_pulse[cyc] = want[k];
+        tick();
+      end
+      check_pulses(c0, c0 + 7, 8'h1, "range edges A-1, A, B-1, B with an AND pair");
+      // the AND partner is the next comparator's hit, whatever its slot's enable
+      wr(AddrSlotEnable, 1);
+      c0 = cyc;
+      pin_fetch(PcBase + 'h1000);
+      pin_issue_done(PcBase + 'h1FFF);
+      exp_pulse[cyc] = 1;
+      tick();
+      check_pulses(c0, c0, 8'h1, "AND pair, partner slot disabled");
+      wr(AddrCmpEnable, 1);
+      c0 = cyc;
+      pin_fetch(PcBase + 'h1000);
+      pin_issue_done(PcBase + 'h1FFF);
+      tick();
+      check_pulses(c0, c0, 8'h1, "AND pair, partner comparator disabled");
+    end else begin
+      // one comparator: AND_NEXT pairs the slot with its own comparator
+      cfg_cmp(0, SrcFetch, ModeInRange, 0, PcBase + 'h1000, PcBase + 'h1010);
+      cfg_slot(0, 1, 0, 1, 0, 0, 0);
+      enables(1, 1);
+      c0 = cyc;
+      for (int k = 0; k < 8; k++) begin
+        if (fv[k]) pin_fetch(PcBase + fpc[k]);
+        if (fv[k] && (fpc[k] == 'h1000 || fpc[k] == 'h100F)) exp_pulse[cyc] = 1;
+        tick();
+      end
+      check_pulses(c0, c0 + 7, 8'h1, "range edges, AND_NEXT with the only comparator");
+    end
+    // the ends of the value range, an empty range, a mask
+    enables(0, 0);
+    cfg_cmp(0, SrcFetch, ModeInRange, 0, 0, XMask);
+    cfg_slot(0, 0, 0, 1, 0, 0, 0);
+    if (NUM_CMP >= 2) begin
+      cfg_cmp(1, SrcFetch, ModeOutRange, 0, 0, 0);  // value >= 0: every fetch
+      cfg_slot(1, 0, 0, 1, 0, 0, 0);
+      enables(3, 3);
+    end else enables(1, 1);
+    c0 = cyc;
+    pin_fetch(0);
+    exp_pulse[cyc] = 3;
+    tick();
+    pin_fetch(XMask);
+    exp_pulse[cyc] = 2;
+    tick();
+    pin_fetch(XMask - 1);
+    exp_pulse[cyc] = 3;
+    tick();
+    check_pulses(c0, c0 + 2, 8'h3, "IN_RANGE [0, all ones) and OUT_RANGE [0, 0)");
+    enables(0, 0);
+    cfg_cmp(0, SrcFetch, ModeInRange, 0, PcBase + 'h1000, PcBase + 'h1000);
+    if (NUM_CMP >= 2) cfg_cmp(1, SrcFetch, ModeInRange, 0, PcBase + 'h1010, PcBase + 'h1000);
+    enables(3, 3);
+    c0 = cyc;
+    pin_fetch(PcBase + 'h1000);
+    tick();
+    pin_fetch(PcBase + 'h1008);
+    tick();
+    check_pulses(c0, c0 + 1, 8'h3, "empty ranges (B = A, B < A)");
+    enables(0, 0);
+    cfg_cmp(0, SrcFetch, ModeMaskedEq, 0, PcBase + 'h1234, XMask & ~64'hF);
+    enables(1, 1);
+    c0 = cyc;
+    pin_fetch(PcBase + 'h123F);
+    exp_pulse[cyc] = 1;
+    tick();
+    pin_fetch(PcBase + 'h1244);
+    tick();
+    pin_fetch('h1234);  // at XLEN 64 the high half differs
+    if (XLEN == 32) exp_pulse[cyc] = 1;
+    tick();
+    check_pulses(c0, c0 + 2, 8'h1, "MASKED_EQ with the low four bits masked");
+  endtask
+
+  // ---- two-step sequences: windows 1, 3 and 0, the same cycle as the first step, re-arming,
+  // a restarted window, a disabled second step, the enable racing the arming, chains
+  task automatic dir_sequences();
+    longint c, p0 = PcBase + 'h4000, p1 = PcBase + 'h5000, p2 = PcBase + 'h6000;
+    bit [31:0] data;
+    if (NUM_CMP < 2) begin
+      // a lone slot armed by itself never fires
+      dir_reset();
+      cfg_cmp(0, SrcFetch, ModeMaskedEq, 0, p0, XMask);
+      cfg_slot(0, 0, 1, 1, 0, 0, 0);
+      enables(1, 1);
+      c = cyc;
+      for (int k = 0; k < 5; k++) begin
+        pin_fetch(p0);
+        tick();
+      end
+      check_pulses(c, c + 4, 8'h1, "a second step armed by itself");
+      return;
+    end
+    dir_reset();
+    cfg_cmp(0, SrcFetch, ModeMaskedEq, 0, p0, XMask);
+    cfg_cmp(1, SrcIssue, ModeMaskedEq, 0, p1, XMask);
+    cfg_slot(0, 0, 0, 0, 0, 0, 0);
+    cfg_slot(1, 0, 1, 1, 0, 0, 1);
+    enables(3, 3);
+    // W = 1: armed in the capture cycle after the first step only
+    c = cyc;
+    pin_fetch(p0);
+    exp_pulse[cyc] = 1;
+    tick();
+    pin_issue_done(p1);
+    exp_pulse[cyc] = 2;
+    tick();
+    ticks(2);
+    pin_fetch(p0);
+    exp_pulse[cyc] = 1;
+    tick();
+    tick();
+    pin_issue_done(p1);
+    tick();
+    // first and second step in one cycle: the second is not armed yet, then is
+    pin_fetch(p0);
+    pin_issue_done(p1);
+    exp_pulse[cyc] = 1;
+    tick();
+    pin_issue_done(p1);
+    exp_pulse[cyc] = 2;
+    tick();
+    check_pulses(c, cyc - 1, 8'h2, "sequence, window 1");
+    // SLOT_STATE.ARMED in the window's cycle: read in capture cycle t + 1
+    pin_fetch(p0);
+    tick();
+    tick();
+    rd_expect(slot_addr(1, 12), 32'h0001_0002, "SLOT_STATE of slot 1 in its window");
+    // W = 3 and its last cycle; W = 3 restarted by a second first step
+    wr(AddrSlotEnable, 1);
+    wr(slot_addr(1, 4), 3);
+    wr(AddrSlotEnable, 3);
+    c = cyc;
+    pin_fetch(p0);
+    exp_pulse[cyc] = 1;
+    tick();
+    ticks(2);
+    pin_issue_done(p1);  // capture t + 3: the window's last cycle
+    exp_pulse[cyc] = 2;
+    tick();
+    ticks(3);
+    pin_fetch(p0);
+    exp_pulse[cyc] = 1;
+    tick();
+    ticks(3);
+    pin_issue_done(p1);  // capture t + 4: expired
+    tick();
+    ticks(3);
+    pin_fetch(p0);
+    exp_pulse[cyc] = 1;
+    tick();
+    tick();
+    pin_fetch(p0);  // restarts the window
+    exp_pulse[cyc] = 1;
+    tick();
+    ticks(2);
+    pin_issue_done(p1);  // capture 5 after the first arming, 3 after the second
+    exp_pulse[cyc] = 2;
+    tick();
+    check_pulses(c, cyc - 1, 8'h2, "sequence, window 3, its edge and a restart");
+    // W = 0: armed until it fires; the arming in the cycle of its own fire wins
+    wr(AddrSlotEnable, 1);
+    wr(slot_addr(1, 4), 0);
+    wr(AddrSlotEnable, 3);
+    c = cyc;
+    pin_fetch(p0);
+    exp_pulse[cyc] = 1;
+    tick();
+    ticks(30);
+    rd_expect(AddrStatus, 32'h0002_0001, "STATUS: slot 1 armed, queue synced");
+    pin_issue_done(p1);
+    exp_pulse[cyc] = 2;
+    tick();
+    ticks(5);
+    pin_issue_done(p1);  // disarmed by its fire
+    tick();
+    pin_fetch(p0);
+    exp_pulse[cyc] = 1;
+    tick();
+    ticks(4);
+    pin_fetch(p0);
+    pin_issue_done(p1);  // fires and is re-armed
+    exp_pulse[cyc] = 3;
+    tick();
+    ticks(6);
+    pin_issue_done(p1);
+    exp_pulse[cyc] = 2;
+    tick();
+    ticks(3);
+    pin_issue_done(p1);
+    tick();
+    check_pulses(c, cyc - 1, 8'h2, "sequence, window 0, re-armed by a first step in its fire");
+    // a first step while the second is disabled does not arm it
+    wr(AddrSlotEnable, 1);
+    c = cyc;
+    pin_fetch(p0);
+    exp_pulse[cyc] = 1;
+    tick();
+    check_pulses(c, c, 8'h2, "first step with the second disabled");
+    wr(AddrSlotEnable, 3);
+    c = cyc;
+    pin_issue_done(p1);
+    tick();
+    check_pulses(c, c, 8'h2, "second step enabled after its first step");
+    // SLOT_ENABLE written in cycle e: a first step judged in e (slot still disabled) does not
+    // arm it; one judged in e + 1 does
+    wr(AddrSlotEnable, 1);
+    wr_at(cyc + 6, AddrSlotEnable, 3);
+    c = cyc;
+    pin_fetch(p0);  // pins of e - 1: capture cycle e
+    exp_pulse[cyc] = 1;
+    tick();
+    ticks(2);
+    pin_issue_done(p1);
+    tick();
+    check_pulses(c, cyc - 1, 8'h2, "enable racing the arming (capture cycle of the write)");
+    wr(AddrSlotEnable, 1);
+    wr_at(cyc + 6, AddrSlotEnable, 3);
+    tick();
+    c = cyc;
+    pin_fetch(p0);  // pins of e: capture cycle e + 1
+    exp_pulse[cyc] = 1;
+    tick();
+    ticks(2);
+    pin_issue_done(p1);
+    exp_pulse[cyc] = 2;
+    tick();
+    check_pulses(c, cyc - 1, 8'h2, "enable racing the arming (capture cycle after the write)");
+    // chain: slot 2 armed by slot 1's fire
+    if (NUM_CMP >= 3) begin
+      enables(0, 0);
+      cfg_cmp(2, SrcFetch, ModeMaskedEq, 0, p2, XMask);
+      cfg_slot(2, 0, 1, 1, 1, 0, 0);
+      enables(7, 7);
+      c = cyc;
+      pin_fetch(p2);  // slot 2 not armed
+      tick();
+      pin_fetch(p0);
+      exp_pulse[cyc] = 1;
+      tick();
+      pin_issue_done(p1);
+      exp_pulse[cyc] = 2;
+      tick();
+      pin_fetch(p2);
+      exp_pulse[cyc] = 4;
+      tick();
+      pin_fetch(p2);
+      tick();
+      check_pulses(c, cyc - 1, 8'h6, "three-step chain");
+    end
+  endtask
+
+  // ---- COUNT: the Kth qualified hit fires, K = 0, 1 and 3; counts, enable and clear races
+  task automatic dir_counts();
+    longint c;
+    bit [31:0] data;
+    int ks[3] = '{0, 1, 3};
+    dir_reset();
+    cfg_cmp(0, SrcFetch, ModeMaskedEq, 0, 0, 0);  // every fetch matches
+    foreach (ks[n]) begin
+      wr(AddrSlotEnable, 0);
+      cfg_slot(0, 0, 0, 1, 0, ks[n], 0);
+      enables(1, 1);
+      c = cyc;
+      for (int k = 1; k <= 6; k++) begin
+        pin_fetch(PcBase + 'h100 + 4 * k);
+        if (ks[n] == 0 || k == ks[n]) exp_pulse[cyc] = 1;
+        tick();
+      end
+      check_pulses(c, cyc - 1, 8'h1, $sformatf("COUNT %0d", ks[n]));
+      rd_expect(slot_addr(0, 12), 6, $sformatf("SLOT_STATE hits since enable, COUNT %0d", ks[n]));
+    end
+    rd_expect(slot_addr(0, 8), 18, "HIT_COUNT over the three enables");
+    // disabled and enabled again: the count restarts
+    wr(AddrSlotEnable, 0);
+    rd_expect(slot_addr(0, 12), 0, "SLOT_STATE while disabled");
+    wr(AddrSlotEnable, 1);
+    c = cyc;
+    for (int k = 1; k <= 4; k++) begin
+      pin_fetch(PcBase + 'h100);
+      if (k == 3) exp_pulse[cyc] = 1;
+      tick();
+    end
+    check_pulses(c, cyc - 1, 8'h1, "COUNT 3 after a re-enable");
+    // CLEAR_COUNTERS in the capture cycle of a qualified hit: HIT_COUNT reads 1
+    wr_at(cyc + 6, AddrCtrl, 2);
+    pin_fetch(PcBase + 'h100);
+    tick();
+    ticks(3);
+    rd_expect(slot_addr(0, 8), 1, "HIT_COUNT cleared in the cycle of a hit");
+    // SLOT_ENABLE written in cycle e with a hit in every cycle: the first fire is judged in
+    // e + 1; disabled in cycle d: the last in d
+    wr(AddrSlotEnable, 0);
+    cfg_slot(0, 0, 0, 1, 0, 0, 0);
+    c = cyc + 8;
+    wr_at(c, AddrSlotEnable, 1);
+    while (cyc < c + 12) begin
+      if (cyc == c + 8) push_write(AddrSlotEnable, 0, 4'hF, 0);  // performed in c + 9
+      pin_fetch(PcBase + 'h200);
+      if (cyc >= c && cyc < c + 9) exp_pulse[cyc] = 1;
+      tick();
+    end
+    check_pulses(c - 1, c + 11, 8'h1, "SLOT_ENABLE racing hits");
+    // the same with CMP_ENABLE
+    wr(AddrSlotEnable, 1);
+    wr(AddrCmpEnable, 0);
+    c = cyc + 8;
+    wr_at(c, AddrCmpEnable, 1);
+    while (cyc < c + 12) begin
+      if (cyc == c + 8) push_write(AddrCmpEnable, 0, 4'hF, 0);
+      pin_fetch(PcBase + 'h200);
+      if (cyc >= c && cyc < c + 9) exp_pulse[cyc] = 1;
+      tick();
+    end
+    check_pulses(c - 1, c + 11, 8'h1, "CMP_ENABLE racing hits");
+    // the comparator reconfigured while disabled, then enabled: the new value judges from the
+    // capture cycle after the enable's write
+    cfg_cmp(0, SrcFetch, ModeMaskedEq, 0, PcBase + 'h300, XMask);
+    c = cyc + 8;
+    wr_at(c, AddrCmpEnable, 1);
+    while (cyc < c + 4) begin
+      pin_fetch(PcBase + (cyc[0] ? 'h300 : 'h304));
+      if (cyc >= c && !cyc[0]) exp_pulse[cyc] = 0;
+      if (cyc >= c && cyc[0]) exp_pulse[cyc] = 1;
+      tick();
+    end
+    check_pulses(c - 1, c + 3, 8'h1, "comparator reconfigured, then enabled");
+  endtask
+
+  // ---- the retire-PC queue: overflow against a same-cycle completion, the paused mode's
+  // known and unknown heads, DMEM_WRITE on them, underrun, STICKY and IRQ_STATUS races
+  task automatic dir_queue();
+    longint c, q[$];
+    int m = INFLIGHT_MAX;
+    bit [31:0] data;
+    dir_reset();
+    cfg_cmp(0, SrcRetire, ModeMaskedEq, 0, 0, 0);
+    cfg_slot(0, 0, 0, 1, 0, 0, 0);
+    if (NUM_CMP >= 2) begin
+      cfg_cmp(1, SrcDmemWrite, ModeMaskedEq, 0, 0, 0);
+      cfg_slot(1, 0, 0, 0, 0, 0, 0);
+      enables(3, 3);
+    end else enables(1, 1);
+    wr(AddrIrqEnable, 2);
+    wr(AddrCtrl, 1);
+    for (int k = 0; k < m + 8; k++) q.push_back(PcBase + 'h8000 + 4 * k);
+    dp_pipe_empty_idle = 0;
+    dp_pipe_empty = 0;
+    c = cyc;
+    // M issues, nothing completes: the queue is full
+    for (int k = 0; k < m; k++) begin
+      dp_decode_fire = 1;
+      dp_decode_pc   = q[k];
+      tick();
+    end
+    // an issue and a completion together: no overflow; q[0] retires
+    dp_decode_fire = 1;
+    dp_decode_pc   = q[m];
+    dp_exec_fire   = 1;
+    exp_pulse[cyc] = 1;
+    tick();
+    // an issue alone: the overflowing issue; the next one is already paused
+    dp_decode_fire = 1;
+    dp_decode_pc   = q[m+1];
+    tick();
+    dp_decode_fire = 1;
+    dp_decode_pc   = q[m+2];
+    tick();
+    tick();  // its capture cycle: counted at the end of it
+    rd_expect(AddrStatus, 32'h3 | (32'(m + 2) << 8), "STATUS after the overflowing issue");
+    rd_expect(AddrSticky, 1, "STICKY.OVERFLOW");
+    rd_expect(AddrIrqStatus, 3, "IRQ_STATUS.OVERFLOW, and HIT by q[0]'s retire");
+    // paused: an issue with a completion retires the oldest stored entry, q[1]
+    dp_decode_fire = 1;
+    dp_decode_pc   = q[m+3];
+    dp_exec_fire   = 1;
+    exp_pulse[cyc] = 1;
+    tick();
+    // completions alone: the stored q[2] .. q[m] retire (a store by q[2]), then the unstored
+    // q[m+1] .. q[m+3] are unknown heads (a store by one of them has no event)
+    for (int k = 2; k <= m + 3; k++) begin
+      dp_exec_fire = 1;
+      if (k == 2 || k == m + 2) begin
+        dp_dmem_valid = 1;
+        dp_dmem_write = 1;
+      end
+      exp_pulse[cyc] = (k <= m) ? ((k == 2) ? 8'h3 : 8'h1) : 8'h0;
+      tick();
+      tick();
+    end
+    rd_expect(AddrStatus, 32'h1, "STATUS: the paused mode ends with nothing in flight");
+    // out of the paused mode: an issue completing in its own cycle retires
+    dp_decode_fire = 1;
+    dp_decode_pc   = q[m+4];
+    dp_exec_fire   = 1;
+    exp_pulse[cyc] = 1;
+    tick();
+    // a killed completion retires nothing
+    dp_decode_fire = 1;
+    dp_decode_pc   = q[m+5];
+    tick();
+    dp_exec_fire = 1;
+    dp_exec_kill = 1;
+    tick();
+    // a completion with nothing in flight: underrun, with a STICKY clear in its capture cycle
+    wr_at(cyc + 6, AddrSticky, 3);
+    dp_exec_fire = 1;
+    tick();
+    ticks(3);
+    check_pulses(c, cyc - 4, 8'h1, "queue overflow, paused mode, kill, underrun");
+    rd_expect(AddrSticky, 2, "STICKY.UNDERRUN set in the cycle of its clear, OVERFLOW cleared");
+    rd_expect(AddrCapPcLo, 32'(q[0]), "CAP_PC_LO: the first retire's pc");
+    rd_expect(AddrCapPcHi, 32'(q[0] >> 32), "CAP_PC_HI");
+    rd_expect(AddrCapInfo, 32'h8000_0801, "CAP_INFO: slot 0 with its pc");
+    // the in-flight count saturates at 255 and then counts down from there
+    wr(AddrCtrl, 1);
+    for (int k = 0; k < 300; k++) begin
+      dp_decode_fire = 1;
+      dp_decode_pc   = q[0];
+      tick();
+    end
+    rd_expect(AddrStatus, 32'h0000_FF03, "STATUS: in-flight count saturated");
+    for (int k = 0; k < 255; k++) begin
+      dp_exec_fire = 1;
+      tick();
+    end
+    tick();
+    rd_expect(AddrStatus, 32'h1, "STATUS: 255 completions after the saturation");
+    dp_pipe_empty_idle = 1;
+    wr(AddrSticky, 3);
+    wr(AddrIrqStatus, 3);
+  endtask
+
+  // ---- first-hit capture with slots firing together, a capture clear racing a hit, the pc
+  // of a hit whose head is unknown, irq status cleared in the cycle of a hit
+  task automatic dir_capture();
+    longint c, fpc = PcBase + 'hA000, dpc = PcBase + 'hB004;
+    bit [7:0] mask;
+    dir_reset();
+    cfg_cmp(0, SrcFetch, ModeMaskedEq, 0, 0, 0);
+    cfg_slot(0, 0, 0, NUM_CMP == 1, 0, 0, 0);
+    if (NUM_CMP >= 2) begin
+      cfg_cmp(1, SrcIssue, ModeMaskedEq, 0, 0, 0);
+      cfg_slot(1, 0, 0, 1, 0, 0, 0);
+    end
+    if (NUM_CMP >= 3) begin
+      cfg_cmp(2, SrcFetch, ModeMaskedEq, 0, 0, 0);
+      cfg_slot(2, 0, 0, 1, 0, 0, 0);
+    end
+    // slots 0 .. 2 only: the others' reset configuration would hit on every fetch
+    enables(all_slots() & 8'h7, all_slots() & 8'h7);
+    wr(AddrIrqEnable, 1);
+    // slot 0 fires without OUT_EN, 1 and 2 hit: the capture names 1 and 2, lowest 1, the
+    // issue pc; with one comparator slot 0 hits alone
+    mask = (NUM_CMP == 1) ? 8'h1 : (NUM_CMP == 2) ? 8'h2 : 8'h6;
+    c = cyc;
+    pin_fetch(fpc);
+    pin_issue_done(dpc);
+    tick();
+    pin_fetch(fpc + 4);  // a later hit: the capture holds
+    tick();
+    ticks(3);
+    rd_expect(AddrCapInfo, 32'h8000_0800 | 32'(mask) | ((NUM_CMP == 1) ? 32'h0 : 32'h100),
+              "CAP_INFO of two slots hit together");
+    rd_expect(AddrCapPcLo, (NUM_CMP == 1) ? 32'(fpc) : 32'(dpc), "CAP_PC_LO, the lowest slot's pc");
+    rd_expect(AddrCapPcHi, (NUM_CMP == 1) ? 32'(fpc >> 32) : 32'(dpc >> 32), "CAP_PC_HI");
+    rd_expect(AddrCapCycleLo, 32'(time_of(c + 1)), "CAP_CYCLE_LO: the event cycle");
+    rd_expect(AddrCapCycleHi, 32'(time_of(c + 1) >> 32), "CAP_CYCLE_HI");
+    // IRQ_STATUS written one in the capture cycle of a new hit: it stays set
+    wr_at(cyc + 6, AddrIrqStatus, 1);
+    pin_fetch(fpc);
+    pin_issue_done(dpc);
+    tick();
+    ticks(3);
+    rd_expect(AddrIrqStatus, 1, "IRQ_STATUS cleared in the cycle of a hit");
+    wr(AddrIrqStatus, 1);
+    rd_expect(AddrIrqStatus, 0, "IRQ_STATUS cleared");
+    // CLEAR_CAPTURE in the capture cycle of a hit: not captured; the next hit is
+    wr_at(cyc + 6, AddrCtrl, 1);
+    pin_fetch(fpc);
+    pin_issue_done(dpc);
+    tick();
+    ticks(3);
+    rd_expect(AddrCapInfo, 0, "CAP_INFO after a clear in the cycle of a hit");
+    rd_expect(AddrCapCycleLo, 0, "CAP_CYCLE_LO after the clear");
+    c = cyc;
+    pin_fetch(fpc + 8);
+    pin_issue_done(dpc);
+    tick();
+    ticks(3);
+    rd_expect(AddrCapCycleLo, 32'(time_of(c + 1)), "CAP_CYCLE_LO of the next hit");
+    // a write-back hit with no known head: PC_VALID 0 and the pc reads 0
+    if (NUM_CMP >= 2) begin
+      enables(0, 0);
+      cfg_cmp(1, SrcWbAny, ModeMaskedEq, 5, 0, 0);
+      enables(2, 2);
+      wr(AddrCtrl, 1);
+      c = cyc;
+      dp_wb_en = 1;
+      dp_wb_rd = 5;
+      dp_wb_data = 64'h1234;
+      tick();
+      ticks(3);
+      rd_expect(AddrCapInfo, 32'h8000_0102, "CAP_INFO of a write-back hit without a pc");
+      rd_expect(AddrCapPcLo, 0, "CAP_PC_LO without PC_VALID");
+    end
+  endtask
+
+  // ---- every SLVERR case through the addresses' aliases, empty strobes, and writes paired
+  // with reads in one cycle
+  task automatic dir_bus();
+    bit [31:0] data;
+    int last = NUM_CMP - 1;
+    dir_reset();
+    cfg_cmp(0, SrcIssue, ModeInRange, 3, PcBase + 'h10, PcBase + 'h20);
+    cfg_slot(0, 0, 0, 1, last, 5, 7);
+    enables(1, 1);
+    // configuration of an enabled comparator or slot, at every alias of each word
+    for (int lo = 0; lo < 4; lo++) begin
+      wr(cmp_addr(0, 0) | 12'(lo), 32'h0000_0001, 4'hF, 1);
+      wr(cmp_addr(0, 4) | 12'(lo), 32'h0000_0001, 4'hF, 1);
+      wr(cmp_addr(0, 12) | 12'(lo), 32'h0000_0001, 4'hF, 1);
+      wr(cmp_addr(0, 8) | 12'(lo), 32'h0000_0001, 4'hF, 1);
+      wr(cmp_addr(0, 16) | 12'(lo), 32'h0000_0001, 4'hF, 1);
+      wr(slot_addr(0, 0) | 12'(lo), 32'h0000_0004, 4'hF, 1);
+      wr(slot_addr(0, 4) | 12'(lo), 32'h0000_0001, 4'hF, 1);
+      wr(slot_addr(0, 8) | 12'(lo), 32'h0000_0001, 4'hF, 1);
+      wr(slot_addr(0, 12) | 12'(lo), 32'h0000_0001, 4'hF, 1);
+    end
+    // no strobe: still refused while enabled
+    wr(cmp_addr(0, 0), 32'h0, 4'h0, 1);
+    wr(slot_addr(0, 4), 32'h0, 4'h0, 1);
+    rd_expect(cmp_addr(0, 0) | 12'h3, 32'h0000_0311, "CMP_CFG unchanged");
+    rd_expect(cmp_addr(0, 4) | 12'h1, 32'(PcBase + 'h10), "CMP_A_LO unchanged");
+    rd_expect(slot_addr(0, 0) | 12'h2, 32'h0005_0004 | (32'(last) << 4), "SLOT_CFG unchanged");
+    rd_expect(slot_addr(0, 4) | 12'h3, 7, "SLOT_WINDOW unchanged");
+    // the enables stay writable, through an alias too
+    wr(AddrCmpEnable | 12'h1, 0, 4'hF, 0);
+    wr(AddrSlotEnable | 12'h3, 0, 4'hF, 0);
+    // disabled: no strobe is accepted and changes nothing; reserved codes as they would be
+    // after the strobes
+    wr(cmp_addr(0, 0), 32'hFFFF_FFFF, 4'h0, 0);
+    wr(cmp_addr(0, 0) | 12'h2, 32'h0000_0007, 4'h1, 1);  // SRC 7
+    wr(cmp_addr(0, 0) | 12'h1, 32'h0000_0031, 4'h1, 1);  // MODE 3
+    wr(cmp_addr(0, 0), 32'h0000_0037, 4'h2, 0);  // byte 0 not strobed: RD := 0
+    rd_expect(cmp_addr(0, 0), 32'h0000_0011, "CMP_CFG after the strobed writes");
+    if (NUM_CMP < 8) begin
+      wr(slot_addr(0, 0) | 12'h1, 32'(NUM_CMP) << 4, 4'h1, 1);
+      wr(slot_addr(0, 0), (32'(NUM_CMP) << 4) | 32'h0009_0000, 4'h4, 0);
+    end
+    wr(slot_addr(0, 0), 32'h7 | 32'(last) << 4, 4'h1, 0);
+    rd_expect(slot_addr(0, 0),
+              32'h0000_0007 | (32'(last) << 4) | ((NUM_CMP < 8) ? 32'h0009_0000 : 32'h0005_0000),
+              "SLOT_CFG after the strobed writes");
+    // unmapped and read-only words, aliases included
+    wr(cmp_addr(0, 20) | 12'h2, 1, 4'hF, 1);
+    rd(cmp_addr(last, 28) | 12'h1, data, 1);
+    rd(slot_addr(NUM_CMP, 0) | 12'h3, data, 1);
+    rd(cmp_addr(0, 8) | 12'h3, data, XLEN == 32);
+    rd(AddrCapPcHi | 12'h1, data, 0);
+    wr(AddrCapPcHi | 12'h2, 0, 4'hF, 1);
+    wr(AddrStatus | 12'h3, 0, 4'hF, 1);
+    wr(12'h004 | 12'h1, 0, 4'h0, 1);
+    rd_expect(AddrCtrl, 0, "CTRL reads 0");
+    // a write and a read in one cycle: the read returns the value before the write
+    pair_at(cyc + 6, cmp_addr(0, 0), 32'h0000_0002, cmp_addr(0, 0), data);
+    n_dir_checks++;
+    if (data !== 32'h0000_0011) dir_fail($sformatf("CMP_CFG read with its write: %h", data));
+    rd_expect(cmp_addr(0, 0), 32'h0000_0002, "CMP_CFG after the paired write");
+    pair_at(cyc + 6, AddrSlotEnable, 1, AddrSlotEnable, data);
+    n_dir_checks++;
+    if (data !== 0) dir_fail($sformatf("SLOT_ENABLE read with its write: %h", data));
+    pair_at(cyc + 6, slot_addr(0, 4), 3, slot_addr(0, 4), data, 1);  // enabled: refused
+    n_dir_checks++;
+    if (data !== 7) dir_fail($sformatf("SLOT_WINDOW read with a refused write: %h", data));
+    pair_at(cyc + 6, AddrIrqEnable, 3, AddrStatus, data);
+    pair_at(cyc + 6, AddrCtrl, 3, AddrCapInfo, data);
+  endtask
+
+  // ---- long: COUNT 65535 and the hit count's saturation; a window of 65535 cycles
+  task automatic dir_long();
+    longint c, p0 = PcBase + 'h4000, p1 = PcBase + 'h5000;
+    dir_reset();
+    cfg_cmp(0, SrcFetch, ModeMaskedEq, 0, 0, 0);
+    cfg_slot(0, 0, 0, 1, 0, 65535, 0);
+    enables(1, 1);
+    c = cyc;
+    for (int k = 1; k <= 65540; k++) begin
+      pin_fetch(PcBase + 'h40);
+      if (k == 65535) exp_pulse[cyc] = 1;
+      tick();
+    end
+    check_pulses(c, cyc - 1, 8'h1, "COUNT 65535");
+    rd_expect(slot_addr(0, 12), 32'h0000_FFFF, "SLOT_STATE: hits since enable saturated");
+    rd_expect(slot_addr(0, 8), 65540, "HIT_COUNT");
+    if (NUM_CMP < 2) return;
+    enables(0, 0);
+    cfg_cmp(0, SrcFetch, ModeMaskedEq, 0, p0, XMask);
+    cfg_cmp(1, SrcIssue, ModeMaskedEq, 0, p1, XMask);
+    cfg_slot(0, 0, 0, 0, 0, 0, 0);
+    cfg_slot(1, 0, 1, 1, 0, 0, 65535);
+    enables(3, 3);
+    // armed in capture cycles t + 1 .. t + 65535: a second step judged in t + 65535 fires,
+    // one judged in t + 65536 does not
+    c = cyc;
+    pin_fetch(p0);
+    exp_pulse[cyc] = 1;
+    tick();
+    until_cyc(c + 65535);
+    pin_issue_done(p1);
+    exp_pulse[cyc] = 2;
+    tick();
+    check_pulses(c, cyc - 1, 8'h2, "window 65535, its last cycle");
+    c = cyc;
+    pin_fetch(p0);
+    exp_pulse[cyc] = 1;
+    tick();
+    until_cyc(c + 65536);
+    pin_issue_done(p1);
+    tick();
+    check_pulses(c, cyc - 1, 8'h2, "window 65535, one cycle after it");
+    rd_expect(slot_addr(1, 12), 32'h0000_0001, "SLOT_STATE of slot 1 after the window");
+  endtask
+
+  // random: a write and a read performed in the same cycle
+  task automatic gen_pair();
+    int i = int'(below(NUM_CMP));
+    bit [31:0] cmp_en = wdpi_peek(32'(AddrCmpEnable));
+    bit [31:0] slot_en = wdpi_peek(32'(AddrSlotEnable));
+    bit [11:0] raddr[] = '{
+        AddrStatus,
+        AddrCapInfo,
+        AddrIrqStatus,
+        AddrSticky,
+        AddrCapCycleLo,
+        12'h050,
+        slot_addr(i, 8),
+        slot_addr(i, 12),
+        cmp_addr(i, 0),
+        slot_addr(i, 0)
+    };
+    bit [11:0] r = raddr[below(raddr.size())];
+    case (below(
+        7
+    ))
+      0: push_pair(AddrSlotEnable, slot_en ^ (32'd1 << i), 4'hF, r);
+      1: push_pair(AddrCmpEnable, cmp_en ^ (32'd1 << i), 4'hF, r);
+      2: push_pair(AddrIrqStatus, rnd(), 4'hF, AddrIrqStatus);
+      3: push_pair(AddrSticky, rnd(), 4'hF, AddrSticky);
+      4: push_pair(AddrCtrl, 32'(below(4)), 4'hF, r);
+      5: push_pair(AddrIrqEnable, rnd(), 4'(rnd()), r);
+      default: push_pair(slot_addr(i, 4), rnd() & 32'hF, 4'hF, slot_addr(i, 4));
+    endcase
+  endtask
+
+  // ------------------------------------------------------------------ run
 
   initial begin
     if (!$value$plusargs("elf=%s", elf)) elf = "";
@@ -606,6 +1613,18 @@ module tb_watch;
     if (!$value$plusargs("ready_rate=%d", ready_rate)) ready_rate = 100;
     if (!$value$plusargs("ts_base=%h", ts_base)) ts_base = 64'h0000_0000_0000_0100;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 300000;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "program";
+    if (!$value$plusargs("pair_rate=%d", pair_rate)) pair_rate = 0;
+    dir_mode = test_name == "directed" || test_name == "long";
+    if (dir_mode) begin
+      // no program, no random bus traffic: the directed tests drive both
+      op_rate = 0;
+      noise_rate = 0;
+      reset_rate = 0;
+      bus_exact = 1;
+      ready_rate = 100;
+      idle_pins();
+    end
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h85EB_CA6B);
     if (rng_state == 0) rng_state = 1;
     trace_len = wdpi_setup(elf, XLEN, stages, 4, mem_lat, seed, passes, faults, NUM_CMP,
@@ -623,19 +1642,39 @@ module tb_watch;
     reset_left = 3 + int'(below(3));
     stepped = 1'b0;
     noise_left = 0;
-    // an initial configuration of every comparator and slot
-    for (int k = 0; k < NUM_CMP; k++) gen_reconfig(k == 0 && (NUM_CMP == 1 || chance(70)), k);
-    if (directed) directed_bad();
-    if (NUM_CMP > 1 && chance(50)) gen_sequence();
-    push_write(AddrIrqEnable, 32'(below(4)));
-    forever begin
-      @(negedge clk);
-      cycle_body();
-      if (cyc > core_start + trace_len + tail && wq.size() == 0 && rq.size() == 0 && bus_idle() && !in_reset)
-        break;
-      if (cyc > max_cycles) begin
-        fail("time-out: the run did not end");
-        break;
+    if (dir_mode) begin
+      driver_on = 1;
+      fork
+        dir_driver();
+      join_none
+      if (test_name == "long") dir_long();
+      else begin
+        dir_ranges();
+        dir_sources();
+        dir_sequences();
+        dir_counts();
+        dir_queue();
+        dir_capture();
+        dir_bus();
+      end
+      driver_on = 0;
+      $display("tb_watch: directed: %0d checks of the expected values", n_dir_checks);
+      if (n_dir_checks == 0) fail("no directed check ran");
+    end else begin
+      // an initial configuration of every comparator and slot
+      for (int k = 0; k < NUM_CMP; k++) gen_reconfig(k == 0 && (NUM_CMP == 1 || chance(70)), k);
+      if (directed) directed_bad();
+      if (NUM_CMP > 1 && chance(50)) gen_sequence();
+      push_write(AddrIrqEnable, 32'(below(4)));
+      forever begin
+        @(negedge clk);
+        cycle_body();
+        if (cyc > core_start + trace_len + tail && wq.size() == 0 && rq.size() == 0 && bus_idle() && !in_reset)
+          break;
+        if (cyc > max_cycles) begin
+          fail("time-out: the run did not end");
+          break;
+        end
       end
     end
     // the final state over the bus
@@ -655,6 +1694,8 @@ module tb_watch;
         n_cmp_hits, n_fires, n_hits, n_captures, n_retire, n_overflow, n_underrun, n_trig_out,
         n_irq);
     $display("tb_watch: %0d second-step fires, %0d windows run out", n_seq_fires, n_expiries);
+    $display("tb_watch: %0d writes and reads performed in one cycle", n_pairs);
+    if (pair_rate > 0 && n_pairs == 0) fail("no write and read were performed in one cycle");
     if (n_fires < min_fires)
       fail($sformatf("only %0d slot fires (at least %0d wanted)", n_fires, min_fires));
     if (errors == 0) $display("TEST PASSED");
@@ -673,6 +1714,10 @@ module tb_watch;
     longint ts;
 
     // ---- outputs of this cycle
+    if (dir_mode) begin
+      obs_pulse[cyc] = 8'(trig_pulse);
+      obs_out[cyc]   = trig_out;
+    end
     if (stepped) begin
       if (trig_pulse !== NUM_CMP'(wdpi_trig_pulse()))
         fail($sformatf("trig_pulse %b, expected %b", trig_pulse, NUM_CMP'(wdpi_trig_pulse())));
@@ -707,6 +1752,7 @@ module tb_watch;
                  ));
           if ((s_axil_rdata & exp_rcare) !== (exp_rdata & exp_rcare))
             fail($sformatf("read %h: data %h, expected %h", rop.addr, s_axil_rdata, exp_rdata));
+          read_log[read_cycle] = s_axil_rdata;
         end
       end else if (s_axil_rvalid !== 1'b0) fail("RVALID without a read");
       // ready rules of the slave
@@ -722,8 +1768,14 @@ module tb_watch;
     // ---- ready of this cycle; a response taken ends its transaction
     s_axil_bready = chance(ready_rate) ? 1'b1 : 1'b0;
     s_axil_rready = chance(ready_rate) ? 1'b1 : 1'b0;
-    if (wstate == W_WAIT_B && s_axil_bvalid === 1'b1 && s_axil_bready) wstate = W_IDLE;
-    if (r_waiting && s_axil_rvalid === 1'b1 && s_axil_rready) r_waiting = 1'b0;
+    if (wstate == W_WAIT_B && s_axil_bvalid === 1'b1 && s_axil_bready) begin
+      wstate = W_IDLE;
+      writes_done++;
+    end
+    if (r_waiting && s_axil_rvalid === 1'b1 && s_axil_rready) begin
+      r_waiting = 1'b0;
+      reads_done++;
+    end
     // (the transaction ends at this cycle's edge: no new request in this cycle)
 
     // ---- reset in operation, between bus transactions
@@ -745,11 +1797,20 @@ module tb_watch;
       for (int k = 0; k < 1 + int'(below(NUM_CMP)); k++) gen_reconfig();
     end
     rst_n = !do_reset;
+    if (!do_reset && prev_do_reset) reset_end_cyc = cyc;
+    prev_do_reset = do_reset;
 
     // ---- new bus operations
     if (!do_reset && wq.size() == 0 && rq.size() == 0 && chance(op_rate)) begin
-      int unsigned kind = chance(bad_rate) ? 3 : below(3);
+      int unsigned kind = (pair_rate > 0 && chance(
+          pair_rate
+      )) ? 4 : chance(
+          bad_rate
+      ) ? 3 : below(
+          3
+      );
       case (kind)
+        4: gen_pair();
         0: begin
           if (NUM_CMP > 1 && chance(30)) gen_sequence();
           else gen_reconfig(chance(NUM_CMP == 1 ? 50 : 15));
@@ -788,6 +1849,10 @@ module tb_watch;
       w_done = 1'b0;
       aw_at = cyc + (chance(70) ? 0 : below(3));
       w_at = cyc + (chance(70) ? 0 : below(3));
+      if (bus_exact) begin
+        aw_at = cyc;
+        w_at  = cyc;
+      end
     end
     if (wstate == W_ACTIVE) begin
       if (!aw_done && cyc >= aw_at) begin
@@ -807,7 +1872,10 @@ module tb_watch;
     // ---- read channel: performed in the AR handshake cycle
     s_axil_arvalid = 1'b0;
     s_axil_araddr  = 12'(rnd());
-    if (!do_reset && !r_waiting && rq.size() != 0 && !s_axil_rvalid) begin
+    if (!do_reset && !r_waiting && rq.size() != 0 && !s_axil_rvalid &&
+        (!rq[0].with_write || wr_en != 0)) begin
+      if (rq[0].with_write) n_pairs++;
+      read_cycle = cyc;
       rop = rq.pop_front();
       s_axil_arvalid = 1'b1;
       s_axil_araddr = rop.addr;
@@ -843,6 +1911,23 @@ module tb_watch;
       wdpi_set_pin(15, longint'(chance(50)));
       wdpi_set_pin(16, longint'(chance(10)));
     end
+    if (dir_mode) begin
+      // the directed tests' own pins
+      wdpi_set_pin(0, longint'(dp_fetch_valid));
+      wdpi_set_pin(1, longint'(dp_fetch_pc));
+      wdpi_set_pin(3, longint'(dp_decode_fire));
+      wdpi_set_pin(4, longint'(dp_decode_pc));
+      wdpi_set_pin(7, longint'(dp_exec_fire));
+      wdpi_set_pin(8, longint'(dp_exec_kill));
+      wdpi_set_pin(9, longint'(dp_exec_redirect));
+      wdpi_set_pin(10, longint'(dp_exec_target));
+      wdpi_set_pin(11, longint'(dp_wb_en));
+      wdpi_set_pin(12, longint'(dp_wb_rd));
+      wdpi_set_pin(13, longint'(dp_wb_data));
+      wdpi_set_pin(14, longint'(dp_dmem_valid));
+      wdpi_set_pin(15, longint'(dp_dmem_write));
+      wdpi_set_pin(16, longint'(dp_pipe_empty));
+    end
     tap_fetch_valid = 1'(wdpi_pin(0));
     tap_fetch_pc = XLEN'(wdpi_pin(1));
     tap_decode_fire = 1'(wdpi_pin(3));
@@ -859,7 +1944,7 @@ module tb_watch;
     tap_pipe_empty = 1'(wdpi_pin(16));
     // the shared time: one a cycle, with an occasional jump (the watch does not check it)
     ts = ts_base + cyc;
-    if (chance(1)) ts_base += longint'(below(1000)) - 500;
+    if (chance(1) && !dir_mode) ts_base += longint'(below(1000)) - 500;
     ts_value = ts;
 
     // ---- the reference for this cycle (XLEN-wide pins as the DUT sees them)

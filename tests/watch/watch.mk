@@ -97,6 +97,20 @@ $(eval $(call watch_config_tests,x32_n1_im1,3))
 $(eval $(call watch_config_tests,x64_n1_ext,4))
 $(eval $(call watch_config_tests,x32_n8_ext,5))
 
+# ---- directed corners with the tap and the bus driven by the test (tb_watch.sv, "directed
+# tests"): range edges with AND pairs, sequence windows, COUNT, enable races, the queue's
+# overflow and paused mode, first-hit capture, clears racing events, SLVERR through aliases,
+# writes and reads in one cycle; COUNT and window 65535; random runs with paired accesses
+$(eval $(call watch_test,x32_n4,directed,,+test=directed +seed=71))
+$(eval $(call watch_test,x64_n8,directed,,+test=directed +seed=72))
+$(eval $(call watch_test,x32_n1_im1,directed,,+test=directed +seed=73))
+$(eval $(call watch_test,x32_n8_ext,directed,,+test=directed +seed=74))
+$(eval $(call watch_test,x32_n4,long,,+test=long +seed=75))
+$(eval $(call watch_test,x32_n4,pairs_s3,$(CASES_OUT)/rv32/calls.elf,\
+  +stages=3 +mem_lat=3 +passes=6 +seed=76 +op_rate=12 +pair_rate=40 +bad_rate=20 $(WATCH_TS_BASE)))
+$(eval $(call watch_test,x64_n8,pairs_s2,$(CASES_OUT)/rv64/branch_loops.elf,\
+  +stages=2 +mem_lat=2 +passes=6 +seed=77 +op_rate=12 +pair_rate=40 +noise_rate=20 $(WATCH_TS_BASE)))
+
 # ---- system test: trig_out into the monitor's trig_in, both on one core model tap; the freeze
 # (FROZEN and the END record, reason freeze) at the cycle predicted from the watch's first hit
 WATCH_SYS_DIR   := $(WATCH_BUILD)/system
@@ -143,3 +157,45 @@ $(foreach stages,2 3,$(foreach prog,branch_loops calls,$(foreach post,0 5 40,\
 
 .PHONY: watch
 watch: $(filter $(RESULTS)/watch/%,$(TEST_RESULTS))
+
+# ---- byte strobes on the comparator value registers (tb_watch_strobes.sv): every half of A and
+# B byte by byte and under random strobes, refused while enabled or unmapped, a reset in
+# operation; its own bench with the tap idle, one build per parameter set
+WATCH_STROBES_BUILD := $(BUILD)/watch_strobes
+WATCH_STROBES_PARAMS_x64_n2 := -GXLEN=64 -GNUM_CMP=2 -GINFLIGHT_MAX=2 -GEXT_TIMEBASE=0
+WATCH_STROBES_PARAMS_x32_n3 := -GXLEN=32 -GNUM_CMP=3 -GINFLIGHT_MAX=1 -GEXT_TIMEBASE=1
+
+$(WATCH_STROBES_BUILD)/%/build.status: $(WATCH_RTL) $(WATCH_SVA) $(WATCH_DIR)/tb_watch_strobes.sv \
+                                       $(WATCH_DIR)/watch.mk
+	@mkdir -p $(@D)/obj
+	@log=$(@D)/build.log; rm -f $@ $(@D)/Vtb_watch_strobes; \
+	if $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(WATCH_VFLAGS) $(WATCH_STROBES_PARAMS_$*) \
+	     --top-module tb_watch_strobes -Mdir $(@D)/obj -o Vtb_watch_strobes $(WATCH_RTL) $(WATCH_SVA) \
+	     $(WATCH_DIR)/tb_watch_strobes.sv > $$log 2>&1 \
+	   && cp $(@D)/obj/Vtb_watch_strobes $(@D)/Vtb_watch_strobes && rm -rf $(@D)/obj; then \
+	  echo PASS > $@; \
+	else \
+	  echo FAIL > $@; \
+	fi; \
+	echo "watch strobes build $*: $$(cat $@)"
+
+# $(call watch_strobes_test,config,seed)
+define watch_strobes_test
+TEST_RESULTS += $(RESULTS)/watch/strobes_$(1).result
+watch: $(RESULTS)/watch/strobes_$(1).result
+$(RESULTS)/watch/strobes_$(1).result: $(WATCH_STROBES_BUILD)/$(1)/build.status
+	@mkdir -p $$(@D) $(LOGS)/watch
+	@log=$(LOGS)/watch/strobes_$(1).log; \
+	if [ "$$$$(cat $(WATCH_STROBES_BUILD)/$(1)/build.status)" != PASS ]; then \
+	  cp $(WATCH_STROBES_BUILD)/$(1)/build.log $$$$log 2>/dev/null; echo "FAIL build error" > $$@; \
+	elif timeout $(WATCH_TIMEOUT) $(WATCH_STROBES_BUILD)/$(1)/Vtb_watch_strobes +verilator+rand+reset+2 \
+	       +verilator+coverage+file+$$(@:.result=.dat) +verilator+seed+$(2) +seed=$(2) > $$$$log 2>&1 \
+	     && grep -q "TEST PASSED" $$$$log; then \
+	  echo PASS > $$@; \
+	else \
+	  echo "FAIL run (exit, time-out or no TEST PASSED)" > $$@; \
+	fi; \
+	echo "$$$$(cut -d' ' -f1 $$@) watch/strobes_$(1)"
+endef
+$(eval $(call watch_strobes_test,x64_n2,81))
+$(eval $(call watch_strobes_test,x32_n3,82))
