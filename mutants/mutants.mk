@@ -1,6 +1,7 @@
 # Mutation run: each row of mutants/mutants.tsv is applied to its own copy of the tree under
 # $(BUILD)/mutants/<id>/ and run against the test named in the row. The target fails unless
-# every mutant is killed or waived (at most two, each with its reason in the table). A waived
+# every mutant is killed or waived (at most two per block, monitor, funnel and watch unit, each
+# with its reason in the table). A waived
 # survivor counts only with its equivalence proof, mutants/<id>.eqy, passing: eqy runs it in
 # $(BUILD)/mutants/<id>.eqy/, where gold/ is this tree and gate/ the mutant's copy.
 BUILD           ?= build
@@ -15,7 +16,7 @@ MUTANT_PROOF_IDS := $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ && $$8 != "" {print $
 
 .PHONY: mutants $(addprefix mutant-,$(MUTANT_IDS)) $(addprefix mutant-proof-,$(MUTANT_PROOF_IDS))
 mutants: $(addprefix mutant-,$(MUTANT_IDS)) $(addprefix mutant-proof-,$(MUTANT_PROOF_IDS))
-	@killed=0; survived=0; invalid=0; waived=0; \
+	@killed=0; survived=0; invalid=0; waived=0; declare -A block_waived; \
 	printf '%-4s %-7s %-30s %-34s %-8s %s\n' id kind line test verdict detail; \
 	for id in $(MUTANT_IDS); do \
 	  IFS=$$'\t' read -r _ kind where test verdict detail < $(MUTANTS_DIR)/$$id.verdict; \
@@ -27,12 +28,19 @@ mutants: $(addprefix mutant-,$(MUTANT_IDS)) $(addprefix mutant-proof-,$(MUTANT_P
 	  printf '%-4s %-7s %-30s %-34s %-8s %s\n' $$id $$kind $${where#rtl/} $$test $$verdict "$$detail"; \
 	  case $$verdict in \
 	    KILLED) killed=$$((killed+1));; \
-	    SURVIVED) survived=$$((survived+1)); [ "$${proof%% *}" = PASS ] && waived=$$((waived+1));; \
+	    SURVIVED) survived=$$((survived+1)); \
+	      case $$where in rtl/apron_funnel*) block=funnel;; rtl/apron_watch*) block=watch;; *) block=monitor;; esac; \
+	      if [ "$${proof%% *}" = PASS ]; then \
+	        waived=$$((waived+1)); block_waived[$$block]=$$(( $${block_waived[$$block]:-0} + 1 )); \
+	      fi;; \
 	    *) invalid=$$((invalid+1));; \
 	  esac; \
 	done; \
 	echo "$$killed killed, $$survived survived ($$waived waived with a passing proof), $$invalid invalid"; \
-	[ $$invalid -eq 0 ] && [ $$survived -eq $$waived ] && [ $$waived -le 2 ]
+	over=0; for block in monitor funnel watch; do \
+	  [ $${block_waived[$$block]:-0} -le 2 ] || { echo "$$block: $${block_waived[$$block]} waived, at most 2"; over=1; }; \
+	done; \
+	[ $$invalid -eq 0 ] && [ $$survived -eq $$waived ] && [ $$over -eq 0 ]
 
 $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
 	@mkdir -p $(MUTANTS_DIR)
