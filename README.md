@@ -74,11 +74,13 @@ The test command:
   (exclusions, each with its reason, in `coverage/exclusions.txt`; none today), on any
   failed run or missing coverage file, or on a cover point of the test plan
   ([doc/testplan.rst](doc/testplan.rst), `coverage/cover_points.txt`) absent or unreached.
-- `make mutants`: applies each of the 30 deliberate one-line RTL faults of
-  `mutants/mutants.tsv` (deliberate test bugs, lines drawn by `mutants/draw.sh`, half in
-  control logic) to a copy of the tree and runs the test named for it; a build error or
-  time-out is no kill. A survivor passes only with its eqy proof of equivalence
-  (`mutants/<id>.eqy`) passing in the same run, at most two.
+- `make mutants`: applies each of the 50 deliberate one-line RTL faults of
+  `mutants/mutants.tsv` (deliberate test bugs; lines drawn by `mutants/draw.sh`: 30 over
+  the monitor's units and, with `--set funnel` and `--set watch`, 10 over each
+  companion's own files, half in control logic in each set) to a copy of the tree and
+  runs the test named for it; a build error or time-out is no kill. A survivor passes
+  only with its eqy proof of equivalence (`mutants/<id>.eqy`) passing in the same run, at
+  most two per block.
 - Outside the per-landing CI: `make synth`, `make pnr` and `make gate` (below).
 
 ## What works today
@@ -152,8 +154,9 @@ there); figures name the target that measured them.
   watch unit's SLOT_STATE read case and the saturation arms of the funnel's run count and
   the packer's drop count. Test-plan cover points: 80 of 80; every cover property of
   `sva/` (99) reached.
-- `make mutants`: 28 of 30 mutants killed; m04 and m27 survive and are proved equivalent
-  by eqy at the `apron_trace` top (default parameters).
+- `make mutants`: 47 of 50 mutants killed; m04 and m27 (monitor) survive and are proved
+  equivalent by eqy at the `apron_trace` top, m37 (funnel, an unreachable default arm of
+  the register read) at `apron_funnel_regs` (default parameters).
 - Layout (the monitor's RTL of commit 71558e3, identical to this tree's; sky130hd, one 25 ns
   clock, slow corner ss 100 C 1.60 V, fast corner ff -40 C 1.95 V):
   - `make synth`, pre-layout, data pins only; "buffered" after fanout buffering alone:
@@ -271,8 +274,7 @@ Each failing test stays in the suite and is listed in `tests/known_failures.txt`
   the watch unit's queue, capture stage and counters re-implement the monitor's in-flight
   accounting, tap capture and timebase for itself; sharing them would mean new ports
   between units and their tests.
-- The mutant proofs (m04, m27) hold at the default parameters only, and the mutant table
-  covers the monitor's units only.
+- The mutant proofs (m04, m27, m37) hold at the default parameters only.
 - Layout of the largest configuration not closed after one attempt (CORE_UTILIZATION 40,
   PLACE_DENSITY 0.60, HOLD_SLACK_MARGIN 0.15, flat synthesis): its detailed route, restarted
   from the saved global route after an interruption, stopped unfinished at its 21st repair
