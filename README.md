@@ -149,11 +149,11 @@ there); figures name the target that measured them.
   nor outside its window, the Kth hit, the 16-bit count's saturation), the first-hit
   capture and the 32-bit HIT_COUNT counters at saturation. Each property also runs as
   concurrent SVA in `sva/*_props_sva.sv` in the unit and top-level tests.
-- `make coverage`: 99.9% of the lines (1,453 of 1,454) and 99.4% of the branches
-  (520 of 523) of every block's RTL, no exclusions; not reached: the default arm of the
-  watch unit's SLOT_STATE read case and the saturation arms of the funnel's run count and
-  the packer's drop count. Test-plan cover points: 80 of 80; every cover property of
-  `sva/` (99) reached.
+- `make coverage`: 99.9% of the lines (1,453 of 1,454) and 99.6% of the branches
+  (521 of 523) of every block's RTL, no exclusions; not reached: the default arm of the
+  watch unit's SLOT_STATE read case and the saturation arm of the packer's drop count
+  (proved in `make formal`). Test-plan cover points: 80 of 80; every cover property of
+  `sva/` (67) reached.
 - `make mutants`: 47 of 50 mutants killed; m04 and m27 (monitor) survive and are proved
   equivalent by eqy at the `apron_trace` top, m37 (funnel, an unreachable default arm of
   the register read) at `apron_funnel_regs` (default parameters).
