@@ -2,8 +2,7 @@
 
 A retirement-trace and pipeline-hazard monitor, in Verilog-2005, for a small in-order
 RV32I or RV64I core, and the companion blocks that grow around it. This tree is release
-1.0 of the monitor (`VERSION`); below is what was run for it and what was not. Its layout
-sign-off is incomplete at the largest configuration (see Known issues).
+1.0 of the monitor (`VERSION`); below is what was run for it and what was not.
 
 - **apron_trace**, the monitor ([doc/spec.rst](doc/spec.rst)). It registers the core's
   pipeline tap pins (fetch, decode issue, execute, writeback, data-memory request,
@@ -39,7 +38,7 @@ companions reuse the monitor's AXI4-Lite slave, RAM wrapper and stream register 
 | `tests/cases/` | the project's RV programs and the random-program generator |
 | `formal/` | SymbiYosys proofs |
 | `coverage/`, `mutants/` | coverage judgement and the table of deliberate test bugs |
-| `flow/` | OpenROAD flow settings and constraints per layout configuration |
+| `flow/` | OpenROAD flow settings: one constraint file per block (`flow/<top>.sdc`), one folder per layout configuration |
 | `doc/` | the specifications and the test plan |
 
 ## Build and test
@@ -85,8 +84,9 @@ The test command:
 
 ## What works today
 
-Every target below ran on this tree (the layout targets on the same monitor RTL, as said
-there); figures name the target that measured them.
+Every target below ran on this tree (the layout targets, `make synth`, `make pnr` and
+`make gate`, on a snapshot of commit a9c75f2, whose `rtl/` and `flow/` are this tree's);
+figures name the target that measured them.
 
 ### Monitor (apron_trace), release 1.0
 
@@ -157,24 +157,40 @@ there); figures name the target that measured them.
 - `make mutants`: 47 of 50 mutants killed; m04 and m27 (monitor) survive and are proved
   equivalent by eqy at the `apron_trace` top, m37 (funnel, an unreachable default arm of
   the register read) at `apron_funnel_regs` (default parameters).
-- Layout (the monitor's RTL of commit 71558e3, identical to this tree's; sky130hd, one 25 ns
-  clock, slow corner ss 100 C 1.60 V, fast corner ff -40 C 1.95 V):
+- Layout of this tree's RTL (sky130hd, one 25 ns clock, slow corner ss 100 C 1.60 V, fast
+  corner ff -40 C 1.95 V; constraints `flow/apron_trace.sdc`, `flow/apron_funnel.sdc`,
+  `flow/apron_watch.sdc`, every port with a delay, no false or multicycle path):
   - `make synth`, pre-layout, data pins only; "buffered" after fanout buffering alone:
 
-    | config | cells | area (um^2) | slow raw | slow buffered | fast raw | fast buffered |
-    | --- | --- | --- | --- | --- | --- | --- |
-    | default | 13,731 | 171,976 | +0.685 | +6.989 | +8.283 | +10.846 |
-    | largest | 27,046 | 404,205 | -6.959 | +5.630 | +7.000 | +10.473 |
+    | config | top | cells | area (um^2) | slow raw | slow buffered | fast raw | fast buffered |
+    | --- | --- | --- | --- | --- | --- | --- | --- |
+    | default | apron_trace | 13,731 | 171,976 | +0.685 | +6.728 | +7.242 | +7.242 |
+    | largest | apron_trace | 27,046 | 404,205 | -6.959 | +5.630 | +7.000 | +7.242 |
+    | funnel_default | apron_funnel | 9,268 | 126,896 | -0.823 | +6.856 | +7.957 | +10.537 |
+    | watch_default | apron_watch | 9,134 | 76,118 | +6.728 | +6.728 | +7.242 | +7.242 |
 
-    (the largest's raw figure is one unbuffered 257-load enable net, which placement
-    buffers; its deepest logic is the same-cycle static-target add and compare into the
-    capture and freeze registers, +9.70 ns buffered at the slow corner).
-  - default configuration, routed: every net routed, 0 router DRC violations, 0 slew,
-    capacitance or fanout violations; slow corner setup +6.335 ns, hold +0.826 ns; fast
-    corner setup +10.635 ns, hold +0.238 ns; 20,763 cells, 46.9% utilisation. These come
-    from the flow's `finish` step run directly on a snapshot and read by
-    `flow/report.py pnr`, which `make pnr` calls; `make pnr` as one target has not run end
-    to end. The largest configuration is not closed (known issues).
+    The raw negative figures are single unbuffered enable nets (257 loads in the
+    largest's FIFO, 138 in the funnel's run counter), which placement buffers; +6.728
+    and +7.242 are flop-to-port paths into the 0.70 output budget of `trigger`,
+    `trig_out` and `trig_pulse`. The largest's deepest logic is the same-cycle static
+    target compare into the capture and freeze registers.
+  - `make -j4 pnr NUM_CORES=4`, end to end, all four configurations in about two hours
+    on eight cores: every net routed, 0 router DRC violations, no negative slack:
+
+    | config | cells | utilisation | slow setup | slow hold | fast setup | fast hold | slew / cap violations |
+    | --- | --- | --- | --- | --- | --- | --- | --- |
+    | default | 20,771 | 47.0% | +4.668 | +0.849 | +6.425 | +0.247 | 0 / 0 |
+    | largest | 48,396 | 35.7% | +3.521 | +0.873 | +5.945 | +0.245 | 2 / 1 |
+    | funnel_default | 14,840 | 48.2% | +1.849 | +0.915 | +3.915 | +0.289 | 0 / 0 |
+    | watch_default | 12,133 | 47.0% | +4.839 | +0.895 | +6.503 | +0.292 | 3 / 1 |
+
+    (slack in ns, from the extracted routed design.) The worst setup paths: the
+    monitor's registered `trigger` into its 0.70 output budget at both monitor
+    configurations; the funnel's `rst_n` through the reset view of `ts_value` (the
+    specification's one-gate path) into the 0.50 budget that the monitors' constraints
+    take it at. The largest configuration runs at CORE_UTILIZATION 30 and PLACE_DENSITY
+    0.50 (at 40 and 0.60 its detailed route stalled with met3 spacing violations);
+    the others at 40 and 0.60. The slew and capacitance figures are in the known issues.
 - Gate level (`make gate`, 2 passed): the default configuration's synthesized netlist
   runs the top-level test `random_1_s3` (random faults, random tready) and matches the RTL
   run exactly, and, started from X in Icarus with sky130's cell models and unit delays,
@@ -275,12 +291,12 @@ Each failing test stays in the suite and is listed in `tests/known_failures.txt`
   accounting, tap capture and timebase for itself; sharing them would mean new ports
   between units and their tests.
 - The mutant proofs (m04, m27, m37) hold at the default parameters only.
-- Layout of the largest configuration not closed after one attempt (CORE_UTILIZATION 40,
-  PLACE_DENSITY 0.60, HOLD_SLACK_MARGIN 0.15, flat synthesis): its detailed route, restarted
-  from the saved global route after an interruption, stopped unfinished at its 21st repair
-  iteration with 38 violations left. Best figures: global route setup +4.189 ns and
-  hold +0.241 ns (worst over both corners), after clock-tree synthesis +5.066 ns and
-  +0.223 ns. Until it routes clean at both corners the monitor's release sign-off is
-  incomplete.
-- `make pnr` has not run end to end as one target, and `make gate` and `make synth` stay
-  outside the per-landing CI (about 5 to 8 minutes for `make gate` with its synthesis).
+- After detailed route, one net of the largest configuration and one of the watch unit
+  exceed their driver's limits (slew by at most 0.07 ns over 1.50 ns, capacitance by
+  under 0.01 pF over 0.05 pF, at the nets that antenna repair loaded with a diode); the
+  flow repairs no electrical rule after routing. Timing at both corners includes those
+  slews. The largest legal funnel (NUM_SOURCES 8, IN_DEPTH 32, TDATA_WIDTH 256: 65,792
+  FIFO flops) is not laid out; the funnel and the watch unit are laid out at their
+  defaults only.
+- `make pnr`, `make gate` and `make synth` stay outside the per-landing CI (about two
+  hours for `make pnr` on eight cores, 5 to 8 minutes for `make gate` with its synthesis).
