@@ -9,3 +9,8 @@ include $(dir $(DESIGN_CONFIG))../common.mk
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+
+# Repair slew and capacitance 20% inside their limits: at the limits themselves the antenna
+# diodes added after placement pushed one net over both.
+export SLEW_MARGIN = 20
+export CAP_MARGIN = 20

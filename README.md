@@ -182,7 +182,7 @@ figures name the target that measured them.
     | default | 20,771 | 47.0% | +4.668 | +0.849 | +6.425 | +0.247 | 0 / 0 |
     | largest | 48,396 | 35.7% | +3.521 | +0.873 | +5.945 | +0.245 | 2 / 1 |
     | funnel_default | 14,840 | 48.2% | +1.849 | +0.915 | +3.915 | +0.289 | 0 / 0 |
-    | watch_default | 12,133 | 47.0% | +4.839 | +0.895 | +6.503 | +0.292 | 3 / 1 |
+    | watch_default | 12,145 | 47.0% | +4.836 | +0.903 | +6.501 | +0.294 | 0 / 0 |
 
     (slack in ns, from the extracted routed design.) The worst setup paths: the
     monitor's registered `trigger` into its 0.70 output budget at both monitor
@@ -190,7 +190,10 @@ figures name the target that measured them.
     specification's one-gate path) into the 0.50 budget that the monitors' constraints
     take it at. The largest configuration runs at CORE_UTILIZATION 30 and PLACE_DENSITY
     0.50 (at 40 and 0.60 its detailed route stalled with met3 spacing violations);
-    the others at 40 and 0.60. The slew and capacitance figures are in the known issues.
+    the others at 40 and 0.60. The watch unit's row is a second run of
+    `make pnr FLOW_CONFIGS=watch_default` with slew and capacitance repaired 20% inside
+    their limits (SLEW_MARGIN, CAP_MARGIN), which cleared the three slew and one
+    capacitance violation of the first; the largest's are in the known issues.
 - Gate level (`make gate`, 2 passed): the default configuration's synthesized netlist
   runs the top-level test `random_1_s3` (random faults, random tready) and matches the RTL
   run exactly, and, started from X in Icarus with sky130's cell models and unit delays,
@@ -291,11 +294,11 @@ Each failing test stays in the suite and is listed in `tests/known_failures.txt`
   accounting, tap capture and timebase for itself; sharing them would mean new ports
   between units and their tests.
 - The mutant proofs (m04, m27, m37) hold at the default parameters only.
-- After detailed route, one net of the largest configuration and one of the watch unit
-  exceed their driver's limits (slew by at most 0.07 ns over 1.50 ns, capacitance by
-  under 0.01 pF over 0.05 pF, at the nets that antenna repair loaded with a diode); the
-  flow repairs no electrical rule after routing. Timing at both corners includes those
-  slews. The largest legal funnel (NUM_SOURCES 8, IN_DEPTH 32, TDATA_WIDTH 256: 65,792
+- After detailed route, one net of the largest configuration exceeds its driver's limits
+  (slew 1.56 ns against 1.50 ns, capacitance by under 0.01 pF over 0.05 pF); the flow
+  repairs no electrical rule after routing. Timing at both corners includes that slew.
+  The margins that cleared the same fault on the watch unit (SLEW_MARGIN, CAP_MARGIN 20)
+  are not yet tried on it (a two-hour layout). The largest legal funnel (NUM_SOURCES 8, IN_DEPTH 32, TDATA_WIDTH 256: 65,792
   FIFO flops) is not laid out; the funnel and the watch unit are laid out at their
   defaults only.
 - `make pnr`, `make gate` and `make synth` stay outside the per-landing CI (about two
