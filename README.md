@@ -85,8 +85,9 @@ The test command:
 ## What works today
 
 Every target below ran on this tree (the layout targets, `make synth`, `make pnr` and
-`make gate`, on a snapshot of commit a9c75f2, whose `rtl/` and `flow/` are this tree's);
-figures name the target that measured them.
+`make gate`, on a snapshot of commit a9c75f2, whose `rtl/` and `flow/` are this tree's but
+for the watch unit's repair margins, whose own run is said below); figures name the
+target that measured them.
 
 ### Monitor (apron_trace), release 1.0
 
