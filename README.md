@@ -203,9 +203,11 @@ target that measured them.
   with the stock primitives a flop's new value reaches the next flop within the same edge
   in Verilator (seen on a three-flop chain).
 - CI time: `.ci/run` in a fresh clone with an empty HOME, restricted to two cores
-  (`taskset -c 0,1 .ci/run`, nproc 2): 38.4 minutes (2,302 s), partly beside a layout run
-  on the other cores; on all eight cores (`.ci/run`, nproc 8, nothing else running): 11.3
-  minutes (679 s). Both closed with `679 passed, 0 failed`.
+  (`taskset -c 0,1 .ci/run`, nproc 2): 54.5 minutes (3,267 s), beside a layout run on
+  the other six cores; on all eight cores (nproc 8) beside the four layout runs: 37.7
+  minutes (2,259 s). Both closed with `698 passed, 0 failed`; the build folder held
+  1.1 GB at the end (each test build keeps its executable alone). The half-hour aim is
+  not met on two cores (known issues).
 
 ### Trace funnel (apron_funnel)
 
@@ -302,5 +304,8 @@ Each failing test stays in the suite and is listed in `tests/known_failures.txt`
   are not yet tried on it (a two-hour layout). The largest legal funnel (NUM_SOURCES 8, IN_DEPTH 32, TDATA_WIDTH 256: 65,792
   FIFO flops) is not laid out; the funnel and the watch unit are laid out at their
   defaults only.
+- CI on a two-core machine takes about 55 minutes (measured beside a layout run), over
+  the half-hour aim and inside the two-hour limit; most of it is the top-level test builds
+  and the 50 mutant runs.
 - `make pnr`, `make gate` and `make synth` stay outside the per-landing CI (about two
   hours for `make pnr` on eight cores, 5 to 8 minutes for `make gate` with its synthesis).
