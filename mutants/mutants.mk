@@ -1,9 +1,9 @@
 # Mutation run: each row of mutants/mutants.tsv is applied to its own copy of the tree under
 # $(BUILD)/mutants/<id>/ and run against the test named in the row. The target fails unless
-# every mutant is killed or waived (at most two per block, monitor, funnel and watch unit, each
-# with its reason in the table). A waived
-# survivor counts only with its equivalence proof, mutants/<id>.eqy, passing: eqy runs it in
-# $(BUILD)/mutants/<id>.eqy/, where gold/ is this tree and gate/ the mutant's copy.
+# every mutant is killed or waived (at most two per block: monitor, funnel, watch unit, each
+# with its reason in the table). A waived survivor counts only with its equivalence proof,
+# mutants/<id>.eqy, passing: eqy runs it in $(BUILD)/mutants/<id>.eqy/, where gold/ is this
+# tree and gate/ the mutant's copy.
 BUILD           ?= build
 MUTANTS_TABLE   := mutants/mutants.tsv
 MUTANTS_DIR     := $(BUILD)/mutants
