@@ -17,3 +17,7 @@ export SYNTH_MEMORY_MAX_BITS = 8481
 # given more area and spread placement.
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.50
+# The flow repairs no electrical rule after detailed route; repairing slew and capacitance
+# 20% inside their limits before it leaves room for the routed wires (as on the watch unit).
+export SLEW_MARGIN = 20
+export CAP_MARGIN = 20
