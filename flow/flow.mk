@@ -4,14 +4,18 @@
 # configurations at once), make gate (the monitor's default netlist in simulation,
 # tests/gate/). One flow per configuration, its outputs in $(BUILD)/flow/<config>/ (the
 # flow's WORK_HOME), never in the tree. synth-<config> and pnr-<config> run one
-# configuration; FLOW_CONFIGS="..." names the ones that synth and pnr run and report (all
-# by default); synth-report and pnr-report only read the reports of FLOW_CONFIGS.
+# configuration; FLOW_CONFIGS="..." names the ones that synth and pnr run and report (the
+# laid-out ones by default); synth-report and pnr-report only read the reports of FLOW_CONFIGS.
 
 FLOW_HOME    ?= /opt/orfs/flow
 # The monitor (apron_trace) at its default and largest parameters, the trace funnel
 # (apron_funnel) and the watch unit (apron_watch) at their defaults.
-FLOW_ALL_CONFIGS := default largest funnel_default watch_default
-FLOW_CONFIGS ?= $(FLOW_ALL_CONFIGS)
+# The companions added after them are synthesized (make synth FLOW_CONFIGS=...) but not yet
+# laid out, so they stay out of the default set.
+FLOW_LAYOUT_CONFIGS := default largest funnel_default watch_default
+FLOW_SYNTH_CONFIGS  := axi_check_largest jtag_default lockstep_default
+FLOW_ALL_CONFIGS := $(FLOW_LAYOUT_CONFIGS) $(FLOW_SYNTH_CONFIGS)
+FLOW_CONFIGS ?= $(FLOW_LAYOUT_CONFIGS)
 ifneq ($(filter-out $(FLOW_ALL_CONFIGS),$(FLOW_CONFIGS)),)
   $(error unknown layout configuration(s) $(filter-out $(FLOW_ALL_CONFIGS),$(FLOW_CONFIGS)) in FLOW_CONFIGS)
 endif
