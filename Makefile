@@ -98,7 +98,7 @@ test: $(TEST_RESULTS)
 # configurations: parameters as -GNAME=VALUE, commas between the parameters of one. lint and
 # elab take each configuration; each illegal one must fail to elaborate on the missing module
 # apron_illegal_parameter_combination.
-BLOCKS := trace funnel watch
+BLOCKS := trace funnel watch axi_check
 trace_TOP     := apron_trace
 trace_CONFIGS := -GXLEN=32 -GSB_SIZE=1,-GFIFO_DEPTH=4 \
   -GXLEN=64,-GSB_SIZE=8,-GFIFO_DEPTH=32,-GTDATA_WIDTH=256 -GEXT_TIMEBASE=1 \
@@ -119,6 +119,15 @@ watch_CONFIGS := -GNUM_CMP=4 \
   -GXLEN=64,-GNUM_CMP=1,-GINFLIGHT_MAX=1,-GEXT_TIMEBASE=1 -GXLEN=64,-GNUM_CMP=1,-GINFLIGHT_MAX=8,-GEXT_TIMEBASE=0 \
   -GXLEN=64,-GNUM_CMP=8,-GINFLIGHT_MAX=1,-GEXT_TIMEBASE=0 -GXLEN=64,-GNUM_CMP=8,-GINFLIGHT_MAX=8,-GEXT_TIMEBASE=1
 watch_ILLEGAL := -GXLEN=48 -GNUM_CMP=0 -GNUM_CMP=9 -GINFLIGHT_MAX=0 -GINFLIGHT_MAX=9 -GEXT_TIMEBASE=2
+# the AXI4 checker: the default, both ends of every parameter, and two mixed corners
+axi_check_TOP     := apron_axi_check
+axi_check_CONFIGS := -GMAX_WRITES=4 \
+  -GADDR_W=32,-GDATA_W=32,-GID_W=1,-GMAX_WRITES=1,-GMAX_READS=1 \
+  -GADDR_W=64,-GDATA_W=128,-GID_W=8,-GMAX_WRITES=16,-GMAX_READS=16 \
+  -GADDR_W=64,-GDATA_W=32,-GID_W=1,-GMAX_WRITES=16,-GMAX_READS=1 \
+  -GADDR_W=32,-GDATA_W=128,-GID_W=8,-GMAX_WRITES=1,-GMAX_READS=16
+axi_check_ILLEGAL := -GADDR_W=48 -GDATA_W=16 -GDATA_W=256 -GID_W=0 -GID_W=9 -GMAX_WRITES=0 \
+  -GMAX_WRITES=17 -GMAX_READS=0 -GMAX_READS=17
 block_files = $(shell grep -E '^rtl/.*\.v$$' rtl/$($(1)_TOP).f)
 
 # Testbench tops that are not unit tests (those come from their .f files): top, then sources,

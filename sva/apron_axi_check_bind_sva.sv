@@ -1,0 +1,13 @@
+// Binds the apron_axi_check checkers into the design: the top's ports, every channel's
+// handshake unit and both trackers' state.
+bind apron_axi_check apron_axi_check_sva u_axi_check_sva (.*);
+
+bind apron_axi_check_hs apron_axi_check_hs_sva #(.PAYLOAD_W(PAYLOAD_W)) u_axi_check_hs_sva (.*);
+
+bind apron_axi_check_wtrack apron_axi_check_wtrack_sva #(
+    .MAX_WRITES(MAX_WRITES)
+) u_axi_check_wtrack_sva (.*);
+
+bind apron_axi_check_rtrack apron_axi_check_rtrack_sva #(
+    .MAX_READS(MAX_READS)
+) u_axi_check_rtrack_sva (.*);
