@@ -168,6 +168,94 @@ point                                 reached by
                                       program, FROZEN 65535 active cycles later
 ====================================  =========================================================
 
+AXI4 data-port protocol checker
+===============================
+
+``apron_axi_check`` (its specification, section "Verification") is tested by:
+
+* the unit test ``tests/unit/axi_check_units``: the byte-lane calculator at DATA_W 32, 64
+  and 128 on every lane-checked shape (every size up to the bus, FIXED and INCR at every
+  address of a 256-byte container, WRAP of 2, 4, 8 and 16 beats at every aligned address)
+  at beats 0 .. 40, 250 .. 260, 500 .. 511 and some between, against the pseudocode of
+  the *AMBA AXI* specification and the document's formula; the address rules at the six
+  ADDR_W and DATA_W pairs on every length, size, burst and lock at the edges of each rule
+  (a 4 KB page exactly filled and one size over, alignment and one byte off, the top of
+  the address space) and every AxCACHE code; one handshake unit (drops, payload changes,
+  port resets, time-outs 1 .. 9 and a wait of 65,535 cycles); one statistics unit;
+* the top-level bench ``tests/axi_check/tb_axi_check.sv`` with its reference
+  (``axi_check_ref_pkg.sv``), at two parameter sets in ``make test``
+  (``a32_d32_i1_m1``: ADDR_W 32, DATA_W 32, ID_W 1, MAX_WRITES and MAX_READS 1;
+  ``a64_d128_i8_m16``: 64, 128, 8, 16 and 16) and a third in ``make axi-check-long``
+  (``a64_d64_i4_w1r16``: 64, 64, 4, 1 and 16). Each set runs:
+
+  ==================  ====================================================================
+  run                 what it drives
+  ==================  ====================================================================
+  ``legal``           legal random traffic: every burst type, narrow and unaligned bursts,
+                      exclusives, data before address, B and R out of order across IDs,
+                      interleaved reads, random back-pressure, random register reads and
+                      clears; no error may be flagged
+  ``legal_resets``    the same with port resets and system resets (``rst_n`` with the
+                      port's reset) in operation
+  ``legal_slow``      the same with VALID and READY rarely high (long waits)
+  ``faults``          one injected fault of every rule after legal traffic, each flagged with
+                      its rule (the captured RULE) by ``error_pulse`` two cycles after the pins
+  ``registers``       reset values, every SLVERR case, byte strobes, snapshots, clears in the
+                      cycle of an event, disabled rules and CTRL.ENABLE 0, then random accesses
+  ``stress``          more requests in flight than tracked (the paused modes and their
+                      drains), corrupted pins, time-outs, configuration changes, resets
+  ``limits``          the counts' ends on a quiet port: beat counts past 511, ages and wait
+                      counts past 65,535 (time-outs of 65,535 fire once), the paused counts
+                      held at 0, 255 and -255, each followed by the drain it allows
+  ==================  ====================================================================
+
+  The reference predicts ``error_pulse``, ``trigger`` and ``irq`` in every cycle and every
+  bus response and read value. ``make axi-check`` prints the two figures: the legal
+  transactions checked with no error, summed over the runs, and the fault table.
+
+Cover points of ``sva/apron_axi_check_cover.sv``, bound to ``apron_axi_check``; a rule
+point is the rule's bit of the rule vector in a capture cycle with ``rst_n`` high:
+
+=====================================  ==========================================  =================
+point                                  reached when                                reached by
+=====================================  ==========================================  =================
+``c_rule_<name>`` (49 points, the      the rule fires: every handshake, address    ``faults``,
+rule names in lower case, e.g.         and tracker rule, the overflows and the     ``stress``
+``c_rule_aw_valid_drop``,              time-outs
+``c_rule_w_resp_timeout``)
+``c_aw_fixed``, ``c_aw_incr``,         an AW or AR beat of that burst type         ``legal*``
+``c_aw_wrap``, ``c_ar_fixed``,
+``c_ar_incr``, ``c_ar_wrap``
+``c_aw_narrow``, ``c_ar_narrow``       a beat with AxSIZE below the bus width      ``legal*``
+``c_aw_unaligned``,                    an INCR or FIXED beat not aligned to its    ``legal*``
+``c_ar_unaligned``                     size
+``c_aw_exclusive``,                    a legal exclusive request                   ``legal*``
+``c_ar_exclusive``
+``c_aw_long``                          an INCR write of more than 16 beats         ``legal*``
+``c_w_before_aw``                      a W burst starts before its AW beat         ``legal*``
+``c_r_interleave``                     an R beat of another ID inside a burst      ``legal*``
+                                                                                   (ID_W 8)
+``c_w_paused``, ``c_r_paused``         a direction enters the paused mode          ``stress``,
+                                       (overflow)                                  ``faults``
+``c_w_drain``, ``c_r_drain``           a paused direction drains (not by a port    ``stress``,
+                                       reset)                                      ``limits``
+``c_port_reset_in_operation``          a port-reset cycle with writes or reads     ``legal_resets``,
+                                       tracked                                     ``stress``
+``c_checker_reset_in_operation``       ``rst_n`` low with writes or reads tracked  ``legal_resets``,
+                                                                                   ``stress``
+``c_irq``                              ``irq`` rises                               ``faults``
+``c_slverr_unmapped_read``,            SLVERR: a read or a write of an unmapped    ``registers``,
+``c_slverr_unmapped_write``            address                                     ``legal*``
+``c_slverr_read_only``                 SLVERR: a write to a read-only register     ``registers``
+``c_slverr_cfg_enabled``               SLVERR: a CFG write while CTRL.ENABLE is 1  ``registers``
+``c_clear_capture_with_error``,        CLEAR_CAPTURE or CLEAR_COUNTERS written in  ``registers``
+``c_clear_counters_with_error``        a capture cycle with a rule firing
+``c_clear_stats_with_completion``      CLEAR_STATS written in the cycle of a B     ``registers``
+                                       beat or a last R beat
+``c_sticky_clear_with_error``          a STICKY write in a capture cycle with a    ``registers``
+                                       rule firing
+=====================================  ==========================================  =================
+
 Points not reached
 ==================
 

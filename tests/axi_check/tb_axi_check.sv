@@ -1,0 +1,1558 @@
+// Top-level testbench of apron_axi_check: an AXI4 master and slave drive legal random traffic
+// (or directed faults, or corrupted traffic) into the checker's pins, an AXI4-Lite master reads
+// and writes its registers, and the reference of doc/axi_check.rst predicts error_pulse,
+// trigger and irq every cycle and every bus response and read value.
+module tb_axi_check;
+  import axi_rules_pkg::*;
+  import axi_traffic_pkg::*;
+  import axi_check_ref_pkg::*;
+
+  parameter int ADDR_W = 32;
+  parameter int DATA_W = 64;
+  parameter int ID_W = 4;
+  parameter int MAX_WRITES = 4;
+  parameter int MAX_READS = 4;
+  localparam int DataBytes = DATA_W / 8;
+  localparam int MaxErrors = 20;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+  logic rst_n = 1'b0;
+
+  // ------------------------------------------------------------------ the checker's pins
+  logic port_aresetn = 1'b0;
+  logic [ID_W-1:0] axi_awid = '0;
+  logic [ADDR_W-1:0] axi_awaddr = '0;
+  logic [7:0] axi_awlen = '0;
+  logic [2:0] axi_awsize = '0;
+  logic [1:0] axi_awburst = '0;
+  logic axi_awlock = 1'b0;
+  logic [3:0] axi_awcache = '0;
+  logic [2:0] axi_awprot = '0;
+  logic [3:0] axi_awqos = '0;
+  logic [3:0] axi_awregion = '0;
+  logic axi_awvalid = 1'b0;
+  logic axi_awready = 1'b0;
+  logic [DATA_W-1:0] axi_wdata = '0;
+  logic [DataBytes-1:0] axi_wstrb = '0;
+  logic axi_wlast = 1'b0;
+  logic axi_wvalid = 1'b0;
+  logic axi_wready = 1'b0;
+  logic [ID_W-1:0] axi_bid = '0;
+  logic [1:0] axi_bresp = '0;
+  logic axi_bvalid = 1'b0;
+  logic axi_bready = 1'b0;
+  logic [ID_W-1:0] axi_arid = '0;
+  logic [ADDR_W-1:0] axi_araddr = '0;
+  logic [7:0] axi_arlen = '0;
+  logic [2:0] axi_arsize = '0;
+  logic [1:0] axi_arburst = '0;
+  logic axi_arlock = 1'b0;
+  logic [3:0] axi_arcache = '0;
+  logic [2:0] axi_arprot = '0;
+  logic [3:0] axi_arqos = '0;
+  logic [3:0] axi_arregion = '0;
+  logic axi_arvalid = 1'b0;
+  logic axi_arready = 1'b0;
+  logic [ID_W-1:0] axi_rid = '0;
+  logic [DATA_W-1:0] axi_rdata = '0;
+  logic [1:0] axi_rresp = '0;
+  logic axi_rlast = 1'b0;
+  logic axi_rvalid = 1'b0;
+  logic axi_rready = 1'b0;
+
+  logic s_axil_awvalid = 1'b0;
+  wire s_axil_awready;
+  logic [11:0] s_axil_awaddr = '0;
+  logic [2:0] s_axil_awprot = '0;
+  logic s_axil_wvalid = 1'b0;
+  wire s_axil_wready;
+  logic [31:0] s_axil_wdata = '0;
+  logic [3:0] s_axil_wstrb = '0;
+  wire s_axil_bvalid;
+  logic s_axil_bready = 1'b0;
+  wire [1:0] s_axil_bresp;
+  logic s_axil_arvalid = 1'b0;
+  wire s_axil_arready;
+  logic [11:0] s_axil_araddr = '0;
+  logic [2:0] s_axil_arprot = '0;
+  wire s_axil_rvalid;
+  logic s_axil_rready = 1'b0;
+  wire [31:0] s_axil_rdata;
+  wire [1:0] s_axil_rresp;
+  wire error_pulse;
+  wire trigger;
+  wire irq;
+
+  apron_axi_check #(
+      .ADDR_W    (ADDR_W),
+      .DATA_W    (DATA_W),
+      .ID_W      (ID_W),
+      .MAX_WRITES(MAX_WRITES),
+      .MAX_READS (MAX_READS)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .port_aresetn  (port_aresetn),
+      .axi_awid      (axi_awid),
+      .axi_awaddr    (axi_awaddr),
+      .axi_awlen     (axi_awlen),
+      .axi_awsize    (axi_awsize),
+      .axi_awburst   (axi_awburst),
+      .axi_awlock    (axi_awlock),
+      .axi_awcache   (axi_awcache),
+      .axi_awprot    (axi_awprot),
+      .axi_awqos     (axi_awqos),
+      .axi_awregion  (axi_awregion),
+      .axi_awvalid   (axi_awvalid),
+      .axi_awready   (axi_awready),
+      .axi_wdata     (axi_wdata),
+      .axi_wstrb     (axi_wstrb),
+      .axi_wlast     (axi_wlast),
+      .axi_wvalid    (axi_wvalid),
+      .axi_wready    (axi_wready),
+      .axi_bid       (axi_bid),
+      .axi_bresp     (axi_bresp),
+      .axi_bvalid    (axi_bvalid),
+      .axi_bready    (axi_bready),
+      .axi_arid      (axi_arid),
+      .axi_araddr    (axi_araddr),
+      .axi_arlen     (axi_arlen),
+      .axi_arsize    (axi_arsize),
+      .axi_arburst   (axi_arburst),
+      .axi_arlock    (axi_arlock),
+      .axi_arcache   (axi_arcache),
+      .axi_arprot    (axi_arprot),
+      .axi_arqos     (axi_arqos),
+      .axi_arregion  (axi_arregion),
+      .axi_arvalid   (axi_arvalid),
+      .axi_arready   (axi_arready),
+      .axi_rid       (axi_rid),
+      .axi_rdata     (axi_rdata),
+      .axi_rresp     (axi_rresp),
+      .axi_rlast     (axi_rlast),
+      .axi_rvalid    (axi_rvalid),
+      .axi_rready    (axi_rready),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .error_pulse   (error_pulse),
+      .trigger       (trigger),
+      .irq           (irq)
+  );
+
+  // ------------------------------------------------------------------ bench state
+  string test_name;
+  int unsigned seed;
+  longint cyc = 0;
+  int errors = 0;
+  int checks = 0;
+  rng_c rng;
+  shape_t shape;
+  master_c master;
+  slave_c slave;
+  lite_master_c lite;
+  axi_check_ref_c ref_model;
+  pins_t p;  // the traffic models' pins
+  pins_t pd;  // the pins the checker sees this cycle
+  lite_pins_t lp;
+  bit models_on = 1'b1;  // the traffic models drive the pins (else a directed sequence)
+  pins_t directed_pins;
+  bit port_reset_req = 1'b0;
+  int port_reset_left = 0;
+  int quiet_after_reset = 0;
+  int rst_left = 0;
+  // expected AXI4-Lite answers, in order
+  bit exp_b_err[$];
+  bit [31:0] exp_r_data[$];
+  bit exp_r_err[$];
+  bit [31:0] read_value[int];  // tag -> data returned
+  int next_tag = 1;
+  // counts
+  longint n_error_pulses = 0, n_triggers = 0, n_irq = 0, n_slverr = 0, n_port_resets = 0;
+  longint n_checker_resets = 0, n_reg_reads = 0, n_reg_writes = 0;
+  longint rule_seen[NumRules];
+  longint n_w_paused = 0, n_r_paused = 0, n_w_drain = 0, n_r_drain = 0;
+  // corruption of the pins (fuzz runs): percent per cycle, times ten
+  int corrupt_rate = 0;
+  int reset_rate = 0;   // resets per 10,000 cycles
+  int reg_rate = 3;     // percent of idle bus cycles that start a register access
+  bit ref_only = 1'b0;  // the reference alone (a bench check without the checker's answers)
+  longint first_pulse = -1;
+  bit last_wr_err, last_rd_err;
+
+  function automatic void fail(input string what, input string detail = "");
+    errors++;
+    $display("ERROR cycle %0d: %s%s", cyc, what, detail);
+    if (errors >= MaxErrors) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
+  endfunction
+
+  // ------------------------------------------------------------------ pins
+  function automatic void apply_pins(pins_t q);
+    port_aresetn = q.port_aresetn;
+    axi_awid = q.aw.id[ID_W-1:0];
+    axi_awaddr = q.aw.addr[ADDR_W-1:0];
+    axi_awlen = q.aw.len;
+    axi_awsize = q.aw.size;
+    axi_awburst = q.aw.burst;
+    axi_awlock = q.aw.lock;
+    axi_awcache = q.aw.cache;
+    axi_awprot = q.aw.prot;
+    axi_awqos = q.aw.qos;
+    axi_awregion = q.aw.region;
+    axi_awvalid = q.awvalid;
+    axi_awready = q.awready;
+    axi_wdata = q.wdata[DATA_W-1:0];
+    axi_wstrb = q.wstrb[DataBytes-1:0];
+    axi_wlast = q.wlast;
+    axi_wvalid = q.wvalid;
+    axi_wready = q.wready;
+    axi_bid = q.bid[ID_W-1:0];
+    axi_bresp = q.bresp;
+    axi_bvalid = q.bvalid;
+    axi_bready = q.bready;
+    axi_arid = q.ar.id[ID_W-1:0];
+    axi_araddr = q.ar.addr[ADDR_W-1:0];
+    axi_arlen = q.ar.len;
+    axi_arsize = q.ar.size;
+    axi_arburst = q.ar.burst;
+    axi_arlock = q.ar.lock;
+    axi_arcache = q.ar.cache;
+    axi_arprot = q.ar.prot;
+    axi_arqos = q.ar.qos;
+    axi_arregion = q.ar.region;
+    axi_arvalid = q.arvalid;
+    axi_arready = q.arready;
+    axi_rid = q.rid[ID_W-1:0];
+    axi_rdata = q.rdata[DATA_W-1:0];
+    axi_rresp = q.rresp;
+    axi_rlast = q.rlast;
+    axi_rvalid = q.rvalid;
+    axi_rready = q.rready;
+  endfunction
+
+  // the pins as the checker sees them, at its widths
+  function automatic pins_t trim(pins_t q);
+    pins_t t = q;
+    t.aw.id = 8'(q.aw.id[ID_W-1:0]);
+    t.ar.id = 8'(q.ar.id[ID_W-1:0]);
+    t.bid = 8'(q.bid[ID_W-1:0]);
+    t.rid = 8'(q.rid[ID_W-1:0]);
+    t.aw.addr = mask_addr(q.aw.addr, ADDR_W);
+    t.ar.addr = mask_addr(q.ar.addr, ADDR_W);
+    t.wdata = MaxDataW'(q.wdata[DATA_W-1:0]);
+    t.rdata = MaxDataW'(q.rdata[DATA_W-1:0]);
+    t.wstrb = MaxDataBytes'(q.wstrb[DataBytes-1:0]);
+    return t;
+  endfunction
+
+  function automatic pins_t idle_pins(bit aresetn);
+    pins_t q = '{default: 0};
+    q.port_aresetn = aresetn;
+    return q;
+  endfunction
+
+  // ------------------------------------------------------------------ corruption (fuzz)
+  function automatic void corrupt(ref pins_t q);
+    case (rng.below(
+        16
+    ))
+      0: q.awvalid = !q.awvalid;
+      1: q.wvalid = !q.wvalid;
+      2: q.bvalid = !q.bvalid;
+      3: q.arvalid = !q.arvalid;
+      4: q.rvalid = !q.rvalid;
+      5: q.aw.addr ^= addr_t'(1) << rng.below(ADDR_W);
+      6: q.wlast = !q.wlast;
+      7: q.rlast = !q.rlast;
+      8: q.wstrb ^= MaxDataBytes'(1) << rng.below(DataBytes);
+      9: q.bresp = 2'(rng.next());
+      10: q.rresp = 2'(rng.next());
+      11: q.bid ^= 8'(1 << rng.below(ID_W));
+      12: q.rid ^= 8'(1 << rng.below(ID_W));
+      13: begin
+        q.aw.burst = 2'(rng.next());
+        q.aw.len   = 8'(rng.next());
+        q.aw.size  = 3'(rng.next());
+        q.aw.cache = 4'(rng.next());
+        q.aw.lock  = 1'(rng.next());
+      end
+      14: begin
+        q.ar.burst = 2'(rng.next());
+        q.ar.len   = 8'(rng.next());
+        q.ar.size  = 3'(rng.next());
+        q.ar.cache = 4'(rng.next());
+        q.ar.lock  = 1'(rng.next());
+      end
+      default: q.port_aresetn = 1'b0;
+    endcase
+  endfunction
+
+  // ------------------------------------------------------------------ one cycle
+  // At the falling edge: compare the checker's outputs of this cycle with the reference,
+  // drive this cycle's pins and register accesses, and step the reference with them. One
+  // process runs it (the test's tasks wait for tick_done), so that it is built once.
+  event   tick_done;
+  // for the messages only: the checker's rule vector of the capture cycle before
+  rules_t dut_rules_seen;
+  always @(posedge clk) dut_rules_seen <= u_dut.rules;
+  always @(negedge clk) begin
+    cycle_body();
+    ->tick_done;
+  end
+
+  function automatic void cycle_body();
+    lite_events_t ev;
+    bit wr_err, rd_err;
+    bit [31:0] rd_data;
+    bit rst_now;
+    cyc++;
+    // outputs of this cycle
+    if (error_pulse !== ref_model.error_pulse && !ref_only)
+      fail($sformatf(
+           "error_pulse %b, expected %b (reference's rules %h, the checker's %h)",
+           error_pulse,
+           ref_model.error_pulse,
+           ref_model.last.rules,
+           dut_rules_seen
+           ), $sformatf(
+           " judged pins: aresetn %b AW %b%b AR %b%b W %b%b B %b%b R %b%b; AR len %0d size %0d burst %0d",
+           ref_model.prev.port_aresetn,
+           ref_model.prev.awvalid,
+           ref_model.prev.awready,
+           ref_model.prev.arvalid,
+           ref_model.prev.arready,
+           ref_model.prev.wvalid,
+           ref_model.prev.wready,
+           ref_model.prev.bvalid,
+           ref_model.prev.bready,
+           ref_model.prev.rvalid,
+           ref_model.prev.rready,
+           ref_model.prev.ar.len,
+           ref_model.prev.ar.size,
+           ref_model.prev.ar.burst
+           ));
+    if (trigger !== ref_model.trigger && !ref_only)
+      fail($sformatf("trigger %b, expected %b", trigger, ref_model.trigger));
+    if (irq !== ref_model.irq && !ref_only)
+      fail($sformatf("irq %b, expected %b", irq, ref_model.irq));
+    checks++;
+    if ((ref_only ? ref_model.error_pulse : error_pulse) === 1'b1 && first_pulse < 0)
+      first_pulse = cyc;
+    if (error_pulse === 1'b1) n_error_pulses++;
+    if (trigger === 1'b1) n_triggers++;
+    if (irq === 1'b1) n_irq++;
+    // the traffic
+    rst_now = rst_left > 0;
+    if (rst_left > 0) rst_left--;
+    if (models_on) begin
+      master.observe(p);
+      slave.observe(p);
+      if (port_reset_left > 0) begin
+        port_reset_left--;
+        master.reset();
+        slave.reset();
+        p = idle_pins(1'b0);
+        p.aw = master.scramble_req(p.aw);
+        if (port_reset_left == 0) quiet_after_reset = 1;
+      end else if (quiet_after_reset > 0) begin
+        // the first cycle after ARESETn rises: VALIDs stay low
+        quiet_after_reset--;
+        p = idle_pins(1'b1);
+      end else begin
+        p.port_aresetn = 1'b1;
+        master.drive(p);
+        slave.drive(p);
+      end
+      if (master.error != "") fail(master.error);
+      if (slave.error != "") fail(slave.error);
+      master.error = "";
+      slave.error = "";
+      pd = p;
+      if (corrupt_rate > 0 && rng.below(1000) < corrupt_rate) corrupt(pd);
+    end else pd = directed_pins;
+    pd = trim(pd);
+    apply_pins(pd);
+    // the register bus
+    lp.awready = s_axil_awready;
+    lp.wready  = s_axil_wready;
+    lp.bvalid  = s_axil_bvalid;
+    lp.bresp   = s_axil_bresp;
+    lp.arready = s_axil_arready;
+    lp.rvalid  = s_axil_rvalid;
+    lp.rdata   = s_axil_rdata;
+    lp.rresp   = s_axil_rresp;
+    lite.step(lp, ev);
+    if (lite.error != "") begin
+      if (!ref_only) fail(lite.error);
+      lite.error = "";
+    end
+    s_axil_awvalid = lp.awvalid;
+    s_axil_awaddr  = lp.awaddr;
+    s_axil_awprot  = lp.awprot;
+    s_axil_wvalid  = lp.wvalid;
+    s_axil_wdata   = lp.wdata;
+    s_axil_wstrb   = lp.wstrb;
+    s_axil_bready  = lp.bready;
+    s_axil_arvalid = lp.arvalid;
+    s_axil_araddr  = lp.araddr;
+    s_axil_arprot  = lp.arprot;
+    s_axil_rready  = lp.rready;
+    if (ev.b_taken) begin
+      bit e = exp_b_err.size() ? exp_b_err.pop_front() : 1'b0;
+      checks++;
+      if (ev.b_resp !== (e ? RespSlverr : RespOkay) && !ref_only)
+        fail($sformatf(
+             "register write (tag %0d): BRESP %b, expected %b",
+             ev.b_tag,
+             ev.b_resp,
+             e ? RespSlverr : RespOkay
+             ));
+      if (e) n_slverr++;
+    end
+    if (ev.r_taken) begin
+      bit e = exp_r_err.size() ? exp_r_err.pop_front() : 1'b0;
+      bit [31:0] d = exp_r_data.size() ? exp_r_data.pop_front() : 32'h0;
+      checks++;
+      if ((ev.r_resp !== (e ? RespSlverr : RespOkay) || ev.r_data !== d) && !ref_only)
+        fail($sformatf(
+             "register read (tag %0d): RRESP %b RDATA %h, expected %b %h",
+             ev.r_tag,
+             ev.r_resp,
+             ev.r_data,
+             e ? RespSlverr : RespOkay,
+             d
+             ));
+      read_value[ev.r_tag] = ref_only ? d : ev.r_data;
+      if (e) n_slverr++;
+    end
+    // the reference: this cycle's rst_n, pins and performed accesses
+    rst_n = !rst_now;
+    ref_model.step(!rst_now, pd, ev, wr_err, rd_data, rd_err);
+    if (ev.wr_perform) last_wr_err = wr_err;
+    if (ev.rd_perform) last_rd_err = rd_err;
+    if (!rst_now) begin
+      if (ev.wr_perform) begin
+        exp_b_err.push_back(wr_err);
+        n_reg_writes++;
+      end
+      if (ev.rd_perform) begin
+        exp_r_data.push_back(rd_data);
+        exp_r_err.push_back(rd_err);
+        n_reg_reads++;
+      end
+      for (int k = 0; k < NumRules; k++) if (ref_model.last.enabled[k]) rule_seen[k]++;
+      if (ref_model.last.w_paused_start) n_w_paused++;
+      if (ref_model.last.r_paused_start) n_r_paused++;
+      if (ref_model.last.w_drain) n_w_drain++;
+      if (ref_model.last.r_drain) n_r_drain++;
+    end else begin
+      // the checker's reset takes its bus slave too
+      lite.reset();
+      exp_b_err.delete();
+      exp_r_data.delete();
+      exp_r_err.delete();
+      lp = '{default: 0};
+      s_axil_awvalid = 0;
+      s_axil_wvalid = 0;
+      s_axil_arvalid = 0;
+    end
+  endfunction
+
+  task automatic tick(int count = 1);
+    repeat (count) @(tick_done);
+  endtask
+
+  // ------------------------------------------------------------------ register access
+  task automatic reg_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+    int tag = next_tag++;
+    lite.push_write(addr, data, strb, tag);
+    while (!lite.idle() || exp_b_err.size() != 0) tick();
+  endtask
+
+  task automatic reg_read(bit [11:0] addr, output bit [31:0] data);
+    int tag = next_tag++;
+    lite.push_read(addr, tag);
+    while (!lite.idle()) tick();
+    data = read_value.exists(tag) ? read_value[tag] : 32'hDEAD_BEEF;
+  endtask
+
+  // queued accesses, answered by the reference while the traffic runs
+  function automatic void reg_write_nb(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+    lite.push_write(addr, data, strb, next_tag++);
+  endfunction
+  function automatic void reg_read_nb(bit [11:0] addr);
+    lite.push_read(addr, next_tag++);
+  endfunction
+
+  task automatic reg_wait_idle();
+    while (!lite.idle() || exp_b_err.size() != 0 || exp_r_data.size() != 0) tick();
+  endtask
+
+  // A random register access: mostly reads of live values, some clears and some refused
+  // writes (configuration while enabled, read-only, unmapped).
+  function automatic void random_reg_access(bit may_disable);
+    int pick = int'(rng.below(100));
+    bit [11:0] a;
+    if (pick < 55) begin
+      a = MappedRegs[rng.below($size(MappedRegs))];
+      if (a == RegRuleCount) a = 12'(RegRuleCount + 4 * rng.below(NumRules));
+      reg_read_nb(a);
+      // a pair's high half after its low half
+      if (a == RegCycleLo || a == RegWLatSumLo || a == RegRLatSumLo || a == RegCapCycleLo || a == RegCapAddrLo)
+        reg_read_nb(a + 4);
+    end else if (pick < 62)
+      reg_write_nb(RegCtrl, {28'd0, 1'(rng.next()), 1'(rng.next()), 1'(rng.next()), 1'b1});
+    else if (pick < 68)
+      reg_write_nb(RegStickyLo + 4 * 12'(rng.below(2)), rng.next(), 4'(rng.next()));
+    else if (pick < 72) reg_write_nb(RegIrqStatus, 32'h1);
+    else if (pick < 76) reg_write_nb(RegIrqEnable, 32'(rng.below(2)));
+    else if (pick < 82) begin
+      // refused while enabled
+      a = RegReadyTimeout + 4 * 12'(rng.below(4));
+      reg_write_nb(a, rng.next(), 4'hF);
+    end else if (pick < 88) begin
+      // read-only
+      reg_write_nb(12'(RegRuleCount + 4 * rng.below(NumRules)), rng.next());
+    end else if (pick < 94) begin
+      // unmapped
+      bit [11:0] gaps[8] = '{
+          12'h00C,
+          12'h038,
+          12'h03C,
+          12'h068,
+          12'h07C,
+          12'h094,
+          12'h0B4,
+          12'h1C4
+      };
+      a = rng.chance(70) ? gaps[rng.below(8)] : 12'(12'h1C4 + 4 * rng.below('h3C0 / 4 + 250));
+      if (rng.chance(50)) reg_read_nb(a);
+      else reg_write_nb(a, rng.next());
+    end else if (may_disable) begin
+      // a configuration change: disable, write, enable
+      reg_write_nb(RegCtrl, 32'h0);
+      reg_write_nb(RegRuleEnLo, rng.chance(80) ? 32'hFFFF_FFFF : rng.next());
+      reg_write_nb(RegRuleEnHi, rng.chance(80) ? 32'h0001_FFFF : rng.next());
+      reg_write_nb(RegCtrl, 32'h1);
+    end else reg_read_nb(RegStatus);
+  endfunction
+
+  // ------------------------------------------------------------------ resets
+  // The checker's reset, by default with the port's (a system reset); alone, the port runs on
+  // and the checker meets its transactions half done.
+  task automatic checker_reset(int cycles = 3, bit with_port = 1'b1);
+    reg_wait_idle();
+    rst_left = cycles;
+    if (with_port) port_reset_left = cycles + 1 + int'(rng.below(3));
+    n_checker_resets++;
+    tick(cycles);
+  endtask
+
+  task automatic port_reset(int cycles);
+    port_reset_left = cycles;
+    n_port_resets++;
+  endtask
+
+  task automatic configure(bit [15:0] ready_to, bit [15:0] resp_to, bit irq_en);
+    reg_write_nb(RegCtrl, 32'h0);
+    reg_write_nb(RegReadyTimeout, {16'd0, ready_to});
+    reg_write_nb(RegRespTimeout, {16'd0, resp_to});
+    reg_write_nb(RegIrqEnable, {31'd0, irq_en});
+    reg_write_nb(RegCtrl, 32'h1);
+    reg_wait_idle();
+  endtask
+
+  // Every register read once and compared with the reference.
+  task automatic read_everything();
+    bit [31:0] d;
+    foreach (MappedRegs[k]) begin
+      if (MappedRegs[k] == RegRuleCount) begin
+        for (int r = 0; r < NumRules; r++) reg_read(12'(RegRuleCount + 4 * r), d);
+      end else reg_read(MappedRegs[k], d);
+    end
+  endtask
+
+  task automatic drain();
+    longint limit = cyc + 20000;
+    master.stop_new = 1;
+    while ((master.outstanding() != 0 || p.awvalid || p.wvalid || p.arvalid || p.bvalid || p.rvalid
+            || port_reset_left > 0) && cyc < limit)
+      tick();
+    if (cyc >= limit) fail("the traffic did not drain");
+  endtask
+
+  // ------------------------------------------------------------------ legal traffic
+  task automatic run_legal(longint txns);
+    longint start_done = master.n_writes_done + master.n_reads_done;
+    longint limit = cyc + txns * 60 + 20000;
+    // time-outs off or far beyond the slowest legal handshake and response of these runs
+    bit [15:0] ready_to = rng.chance(50) ? 16'd0 : 16'd30000;
+    bit [15:0] resp_to = rng.chance(50) ? 16'd0 : 16'd65000;
+    configure(ready_to, resp_to, 1'(rng.below(2)));
+    while (master.n_writes_done + master.n_reads_done - start_done < txns && cyc < limit) begin
+      if (lite.idle() && exp_b_err.size() == 0 && rng.chance(reg_rate)) random_reg_access(1'b0);
+      if (reset_rate > 0 && rng.below(10000) < reset_rate && port_reset_left == 0) begin
+        if (rng.chance(50)) port_reset(1 + int'(rng.below(4)));
+        else begin
+          checker_reset(1 + int'(rng.below(3)));
+          configure(ready_to, resp_to, 1'(rng.below(2)));
+        end
+      end
+      tick();
+    end
+    if (cyc >= limit) fail("the legal run did not reach its transaction count");
+    drain();
+    reg_wait_idle();
+    tick(4);
+    read_everything();
+  endtask
+
+  // ------------------------------------------------------------------ directed sequences
+  // The traffic models are drained and stopped; each call drives the checker's pins for
+  // one cycle.
+
+  function automatic req_t plain_req(bit [7:0] id, addr_t addr, bit [7:0] len, bit [2:0] size,
+                                     bit [1:0] burst);
+    req_t r;
+    r.id = id;
+    r.addr = addr;
+    r.len = len;
+    r.size = size;
+    r.burst = burst;
+    r.lock = 0;
+    r.cache = 4'b0011;
+    r.prot = 0;
+    r.qos = 0;
+    r.region = 0;
+    return r;
+  endfunction
+
+  int fault_delay[NumRules];
+  int fault_rule[NumRules];
+  longint fault_pins_cycle;
+
+
+  // The pins of the fault of rule `code`, one entry a cycle, from an idle port with empty
+  // trackers; fault_at is the cycle whose pins make the rule fire.
+  pins_t fault_seq[$];
+  int fault_at;
+  function automatic void dpins(pins_t q);
+    fault_seq.push_back(q);
+  endfunction
+  function automatic void fault_pins(pins_t q);
+    fault_at = fault_seq.size();
+    fault_seq.push_back(q);
+  endfunction
+
+  function automatic void build_fault(int code);
+    pins_t q = idle_pins(1'b1);
+    int dbb = DataBytes;
+    int max_size = log2_bytes(DataBytes);
+    int x;
+    // a random page and ID, so that the capture's ADDR and ID name this fault's request
+    addr_t base = mask_addr(rng.next64() & ~addr_t'(64'hFFF), ADDR_W);
+    bit [7:0] fid = 8'(rng.below(1 << ID_W));
+    req_t r = plain_req(fid, base, 8'd0, 3'(max_size), BurstIncr);
+    if (code < 5) begin
+      // a VALID while the port is in reset
+      q = idle_pins(1'b0);
+      dpins(q);
+      set_valid(q, code, 1'b1);
+      fault_pins(q);
+      dpins(idle_pins(1'b0));
+    end else if (code < 15) begin
+      x = code < 10 ? code - 5 : code - 10;
+      q.aw = r;
+      q.ar = r;
+      q.bid = fid;
+      q.rid = fid;
+      q.rlast = 1;
+      q.wlast = 1;
+      q.wstrb = MaxDataBytes'((1 << dbb) - 1);
+      set_valid(q, x, 1'b1);
+      dpins(q);
+      if (code < 10) set_valid(q, x, 1'b0);
+      else begin
+        case (x)
+          0: q.aw.addr ^= 64'h40;
+          1: q.wdata ^= 1;
+          2: q.bresp ^= 2'b10;
+          3: q.ar.addr ^= 64'h40;
+          default: q.rdata ^= 1;
+        endcase
+      end
+      fault_pins(q);
+      dpins(q);
+    end else if (code < 20) begin
+      // VALID waiting READY_TIMEOUT cycles; the time-out was set to 5
+      x = code - 15;
+      q.aw = r;
+      q.ar = r;
+      q.wlast = 1;
+      set_valid(q, x, 1'b1);
+      repeat (4) dpins(q);
+      fault_pins(q);
+      dpins(q);
+    end else if (code < 36) begin
+      bit is_ar = code >= 28;
+      int a = is_ar ? code - 28 : code - 20;
+      case (a)
+        0: r.burst = BurstReserved;
+        1: begin
+          r.burst = BurstWrap;
+          r.len   = 2;
+        end
+        2: begin
+          r.burst = BurstWrap;
+          r.len   = 3;
+          r.size  = 3'd1;
+          r.addr  = base + 1;
+        end
+        3: begin
+          r.burst = BurstFixed;
+          r.len   = 16;
+        end
+        4: r.size = 3'(max_size + 1);
+        5: begin
+          r.len  = 1;
+          r.addr = base + 64'h1000 - (64'd1 << max_size);
+        end
+        6: begin
+          r.lock = 1;
+          r.len  = 2;
+          r.size = 0;
+        end
+        default: r.cache = 4'b0100;
+      endcase
+      if (is_ar) begin
+        q.ar = r;
+        q.arvalid = 1;
+        q.arready = 1;
+      end else begin
+        q.aw = r;
+        q.awvalid = 1;
+        q.awready = 1;
+      end
+      fault_pins(q);
+      dpins(idle_pins(1'b1));
+    end else begin
+      case (code)
+        RWLastLead: begin
+          // two beats of data first, then an address of one beat
+          q.wvalid = 1;
+          q.wready = 1;
+          q.wstrb  = 1;
+          q.wlast  = 0;
+          dpins(q);
+          q.wlast = 1;
+          dpins(q);
+          q = idle_pins(1'b1);
+          q.aw = r;
+          q.awvalid = 1;
+          q.awready = 1;
+          fault_pins(q);
+        end
+        RWNoBurst: begin
+          q.wvalid = 1;
+          q.wready = 1;
+          q.wstrb  = 1;
+          q.wlast  = 1;
+          repeat (MAX_WRITES) dpins(q);
+          fault_pins(q);
+        end
+        RWLast: begin
+          // WLAST on the second beat of three
+          r.len = 2;
+          q.aw = r;
+          q.awvalid = 1;
+          q.awready = 1;
+          dpins(q);
+          q = idle_pins(1'b1);
+          q.wvalid = 1;
+          q.wready = 1;
+          q.wstrb = 1;
+          q.wlast = 0;
+          dpins(q);
+          q.wlast = 1;
+          fault_pins(q);
+        end
+        RWStrb: begin
+          r.size = 0;
+          r.addr = base;
+          q.aw = r;
+          q.awvalid = 1;
+          q.awready = 1;
+          dpins(q);
+          q = idle_pins(1'b1);
+          q.wvalid = 1;
+          q.wready = 1;
+          q.wstrb = 2;
+          q.wlast = 1;
+          fault_pins(q);
+        end
+        RBNoWrite: begin
+          q.bvalid = 1;
+          q.bready = 1;
+          q.bid = fid;
+          fault_pins(q);
+        end
+        RBExokay, RWRespTimeout: begin
+          q.aw = r;
+          q.awvalid = 1;
+          q.awready = 1;
+          q.wvalid = 1;
+          q.wready = 1;
+          q.wlast = 1;
+          q.wstrb = MaxDataBytes'((1 << dbb) - 1);
+          dpins(q);
+          q = idle_pins(1'b1);
+          if (code == RBExokay) begin
+            q.bvalid = 1;
+            q.bready = 1;
+            q.bid = fid;
+            q.bresp = RespExokay;
+            fault_pins(q);
+          end else begin
+            // RESP_TIMEOUT is 8: the age reaches it in the eighth capture cycle after the AW's
+            repeat (7) dpins(q);
+            fault_pins(q);
+          end
+        end
+        RRNoRead: begin
+          q.rvalid = 1;
+          q.rready = 1;
+          q.rid = fid;
+          q.rlast = 1;
+          fault_pins(q);
+        end
+        RRLast, RRExokay, RRRespTimeout: begin
+          r.len = code == RRLast ? 8'd2 : 8'd0;
+          q.ar = r;
+          q.arvalid = 1;
+          q.arready = 1;
+          dpins(q);
+          q = idle_pins(1'b1);
+          if (code == RRRespTimeout) begin
+            repeat (7) dpins(q);
+            fault_pins(q);
+          end else begin
+            q.rvalid = 1;
+            q.rready = 1;
+            q.rid = fid;
+            if (code == RRLast) begin
+              // RLAST on the second beat of three
+              q.rlast = 0;
+              dpins(q);
+            end
+            q.rlast = 1;
+            q.rresp = code == RRExokay ? RespExokay : RespOkay;
+            fault_pins(q);
+          end
+        end
+        RWOverflow: begin
+          for (int k = 0; k < MAX_WRITES; k++) begin
+            r.id = 8'(k);
+            q.aw = r;
+            q.awvalid = 1;
+            q.awready = 1;
+            dpins(q);
+          end
+          r.id = 8'(MAX_WRITES);
+          q.aw = r;
+          fault_pins(q);
+        end
+        default: begin  // RROverflow
+          for (int k = 0; k < MAX_READS; k++) begin
+            r.id = 8'(k);
+            q.ar = r;
+            q.arvalid = 1;
+            q.arready = 1;
+            dpins(q);
+          end
+          r.id = 8'(MAX_READS);
+          q.ar = r;
+          fault_pins(q);
+        end
+      endcase
+      dpins(idle_pins(1'b1));
+    end
+  endfunction
+
+  task automatic inject(int code);
+    fault_seq.delete();
+    fault_at = -1;
+    build_fault(code);
+    foreach (fault_seq[k]) begin
+      if (k == fault_at) fault_pins_cycle = cyc + 1;
+      directed_pins = fault_seq[k];
+      tick();
+    end
+    directed_pins = idle_pins(1'b1);
+  endtask
+
+  function automatic void set_valid(ref pins_t q, input int channel, input bit value);
+    case (channel)
+      0: q.awvalid = value;
+      1: q.wvalid = value;
+      2: q.bvalid = value;
+      3: q.arvalid = value;
+      default: q.rvalid = value;
+    endcase
+  endfunction
+
+  // One injected fault of every rule, each after legal traffic: flagged with its rule (the
+  // captured RULE) by error_pulse within two cycles of the pins.
+  task automatic run_faults();
+    int flagged = 0;
+    bit [31:0] info, rules_lo, rules_hi;
+    for (int code = 0; code < NumRules; code++) begin
+      longint pulse_at = -1;
+      master.stop_new = 0;
+      checker_reset(2);
+      configure(code >= 15 && code < 20 ? 16'd5 : 16'd0,
+                code == RWRespTimeout || code == RRRespTimeout ? 16'd8 : 16'd0, 1'b1);
+      // legal traffic first, then a quiet port
+      run_traffic_cycles(100 + int'(rng.below(300)));
+      drain();
+      reg_wait_idle();
+      port_reset(2);
+      while (port_reset_left > 0 || quiet_after_reset > 0) tick();
+      tick();
+      reg_write_nb(RegCtrl, 32'h3);  // clear the capture: the fault's is the first
+      reg_write_nb(RegStickyLo, 32'hFFFF_FFFF);
+      reg_write_nb(RegStickyHi, 32'h0001_FFFF);
+      reg_wait_idle();
+      models_on = 0;
+      directed_pins = idle_pins(1'b1);
+      tick(2);
+      first_pulse = -1;
+      inject(code);
+      tick(4);
+      pulse_at = first_pulse;
+      reg_read_nb(RegCapInfo);
+      reg_read_nb(RegCapRulesLo);
+      reg_read_nb(RegCapRulesHi);
+      reg_wait_idle();
+      info = read_value[next_tag-3];
+      rules_lo = read_value[next_tag-2];
+      rules_hi = read_value[next_tag-1];
+      // the rest of the capture, the sticky bits and the rule's counter (the reference checks)
+      reg_read_nb(RegCapCycleLo);
+      reg_read_nb(RegCapCycleHi);
+      reg_read_nb(RegCapAddrLo);
+      reg_read_nb(RegCapAddrHi);
+      reg_read_nb(RegCapBeat);
+      reg_read_nb(RegStickyLo);
+      reg_read_nb(RegStickyHi);
+      reg_read_nb(12'(RegRuleCount + 4 * code));
+      reg_wait_idle();
+      fault_rule[code]  = info[31] ? int'(info[5:0]) : -1;
+      fault_delay[code] = pulse_at < 0 ? -1 : int'(pulse_at - fault_pins_cycle);
+      if (fault_rule[code] == code && fault_delay[code] >= 0 && fault_delay[code] <= 2) flagged++;
+      else
+        fail($sformatf(
+             "fault %0d %s: captured rule %0d (valid %0b), error_pulse %0d cycles after the pins",
+             code,
+             rule_name(
+                 code
+             ),
+             int'(info[5:0]),
+             info[31],
+             fault_delay[code]
+             ));
+      $display(
+          "tb_axi_check: figure: fault %0d %s flagged in %0d cycles as rule %0d %s (rules %h_%h)",
+          code, rule_name(code), fault_delay[code], fault_rule[code],
+          fault_rule[code] >= 0 ? rule_name(fault_rule[code]) : "none", rules_hi[16:0], rules_lo);
+      models_on = 1;
+      p = idle_pins(1'b0);
+      checker_reset(2);
+    end
+    $display("tb_axi_check: figure: faults flagged with their rule within two cycles: %0d of %0d",
+             flagged, NumRules);
+  endtask
+
+  task automatic run_traffic_cycles(int count);
+    repeat (count) begin
+      if (lite.idle() && exp_b_err.size() == 0 && rng.chance(reg_rate)) random_reg_access(1'b0);
+      tick();
+    end
+  endtask
+
+
+  // ------------------------------------------------------------------ registers
+  bit [31:0] rd_value;
+
+  // A read whose value the document fixes, beside the reference's answer.
+  task automatic expect_reg(bit [11:0] addr, bit [31:0] value, string what);
+    reg_read(addr, rd_value);
+    checks++;
+    if (rd_value !== value && !ref_only)
+      fail($sformatf(
+           "%s: read %h returned %h, the document's value is %h", what, addr, rd_value, value));
+  endtask
+
+  // An access whose response the document fixes (SLVERR or OKAY).
+  task automatic expect_resp(bit write, bit [11:0] addr, bit err, bit [31:0] data = 32'hFFFF_FFFF,
+                             bit [3:0] strb = 4'hF);
+    bit e;
+    if (write) reg_write_nb(addr, data, strb);
+    else reg_read_nb(addr);
+    while (!lite.idle()) tick();
+    // the reference's answer was queued when the access was performed; the bench checked
+    // the checker's against it; here the reference is checked against the document
+    if (write) e = last_wr_err;
+    else e = last_rd_err;
+    checks++;
+    if (e !== err)
+      fail($sformatf(
+           "%s of %h: the reference answers %s, the document %s",
+           write ? "write" : "read",
+           addr,
+           e ? "SLVERR" : "OKAY",
+           err ? "SLVERR" : "OKAY"
+           ));
+    reg_wait_idle();
+  endtask
+
+  // A register write performed in the capture cycle of a fault's pins: both in one cycle.
+  task automatic race(bit [11:0] addr, bit [31:0] data, pins_t fault);
+    int keep = lite.valid_rate;
+    reg_wait_idle();
+    lite.valid_rate = 100;
+    reg_write_nb(addr, data);
+    directed_pins = fault;
+    tick();
+    directed_pins = idle_pins(1'b1);
+    reg_wait_idle();
+    tick(3);
+    lite.valid_rate = keep;
+  endtask
+
+  task automatic run_registers();
+    bit [31:0] param = 0;
+    bit [11:0] gaps[$];
+    bit [11:0] ro[$];
+    pins_t q;
+    req_t r = plain_req(8'h1, addr_t'(64'hFFFF_FFF0_0000_1000), 8'd0, 3'd0, BurstReserved);
+    param[0] = ADDR_W == 64;
+    param[2:1] = DATA_W == 32 ? 2'd0 : DATA_W == 64 ? 2'd1 : 2'd2;
+    param[7:4] = 4'(ID_W);
+    param[12:8] = 5'(MAX_WRITES);
+    param[20:16] = 5'(MAX_READS);
+    param[31:24] = 8'd49;
+    // a quiet port
+    models_on = 0;
+    directed_pins = idle_pins(1'b1);
+    // reset values of the register map
+    expect_reg(RegId, 32'h4150_4143, "ID");
+    expect_reg(RegVersion, 32'h0001_0000, "VERSION");
+    expect_reg(RegParam, param, "PARAM");
+    expect_reg(RegCtrl, 32'h1, "CTRL");
+    expect_reg(RegReadyTimeout, 0, "READY_TIMEOUT");
+    expect_reg(RegRespTimeout, 0, "RESP_TIMEOUT");
+    expect_reg(RegIrqEnable, 0, "IRQ_ENABLE");
+    expect_reg(RegIrqStatus, 0, "IRQ_STATUS");
+    expect_reg(RegRuleEnLo, 32'hFFFF_FFFF, "RULE_EN_LO");
+    expect_reg(RegRuleEnHi, 32'h0001_FFFF, "RULE_EN_HI");
+    expect_reg(RegStickyLo, 0, "STICKY_LO");
+    expect_reg(RegCapInfo, 0, "CAP_INFO");
+    expect_reg(RegWCompleted, 0, "W_COMPLETED");
+    expect_reg(RegRuleCount + 4 * 48, 0, "RULE_COUNT 48");
+    // every gap and the words above the map: SLVERR, read and write
+    for (int a = 'h00C; a < 'h010; a += 4) gaps.push_back(12'(a));
+    for (int a = 'h038; a < 'h040; a += 4) gaps.push_back(12'(a));
+    for (int a = 'h068; a < 'h080; a += 4) gaps.push_back(12'(a));
+    for (int a = 'h094; a < 'h0A0; a += 4) gaps.push_back(12'(a));
+    for (int a = 'h0B4; a < 'h100; a += 4) gaps.push_back(12'(a));
+    for (int a = 'h1C4; a < 'h200; a += 4) gaps.push_back(12'(a));
+    for (int k = 0; k < 24; k++) gaps.push_back(12'('h200 + 4 * rng.below('h380)));
+    gaps.push_back(12'hFFC);
+    foreach (gaps[k]) begin
+      expect_resp(0, gaps[k], 1);
+      expect_resp(1, gaps[k], 1);
+    end
+    // read-only registers refuse writes; the configuration refuses them while enabled
+    ro = '{
+        RegId,
+        RegVersion,
+        RegParam,
+        RegStatus,
+        RegCapCycleLo,
+        RegCapCycleHi,
+        RegCapAddrLo,
+        RegCapAddrHi,
+        RegCapInfo,
+        RegCapBeat,
+        RegCapRulesLo,
+        RegCapRulesHi,
+        RegCycleLo,
+        RegCycleHi,
+        RegWCompleted,
+        RegWLatMax,
+        RegWLatSumLo,
+        RegWLatSumHi,
+        RegWHighWater,
+        RegRCompleted,
+        RegRLatMax,
+        RegRLatSumLo,
+        RegRLatSumHi,
+        RegRHighWater
+    };
+    for (int k = 0; k < NumRules; k++) ro.push_back(12'(RegRuleCount + 4 * k));
+    foreach (ro[k]) expect_resp(1, ro[k], 1);
+    expect_resp(1, RegReadyTimeout, 1, 32'h7);
+    expect_resp(1, RegRespTimeout, 1, 32'h7);
+    expect_resp(1, RegRuleEnLo, 1, 32'h0);
+    expect_resp(1, RegRuleEnHi, 1, 32'h0);
+    expect_resp(1, RegReadyTimeout, 1, 32'h7, 4'h0);  // refused with no strobe too
+    expect_resp(1, RegIrqEnable, 0, 32'h1);
+    expect_resp(1, RegCtrl, 0, 32'h0);
+    expect_resp(1, RegReadyTimeout, 0, 32'hABCD_1234, 4'h1);  // one byte
+    expect_reg(RegReadyTimeout, 32'h0000_0034, "READY_TIMEOUT after a strobed byte");
+    expect_resp(1, RegReadyTimeout, 0, 32'hABCD_5634, 4'h2);
+    expect_reg(RegReadyTimeout, 32'h0000_5634, "READY_TIMEOUT after its second byte");
+    expect_resp(1, RegReadyTimeout, 0, 32'h0, 4'h0);  // no strobe: no change
+    expect_reg(RegReadyTimeout, 32'h0000_5634, "READY_TIMEOUT after a write with no strobe");
+    expect_resp(1, RegRespTimeout, 0, 32'hFFFF_FFFF);
+    expect_reg(RegRespTimeout, 32'h0000_FFFF, "RESP_TIMEOUT, 16 bits");
+    expect_resp(1, RegRuleEnHi, 0, 32'hFFFF_FFFF);
+    expect_reg(RegRuleEnHi, 32'h0001_FFFF, "RULE_EN_HI, 17 bits");
+    expect_reg(RegCtrl, 32'h0, "CTRL disabled");
+    expect_reg(12'h013, 32'h0, "CTRL with addr[1:0] set");
+    expect_resp(1, RegReadyTimeout, 0, 32'h0);
+    expect_resp(1, RegRespTimeout, 0, 32'h0);
+    expect_resp(1, RegCtrl, 0, 32'h1);
+    expect_resp(1, RegIrqEnable, 0, 32'h1);
+    // a capture with a high address, the snapshots of the 64-bit pairs
+    tick(2);
+    q = idle_pins(1'b1);
+    q.aw = r;
+    q.awvalid = 1;
+    q.awready = 1;
+    directed_pins = q;
+    tick();
+    directed_pins = idle_pins(1'b1);
+    tick(4);
+    expect_reg(RegCapInfo, 32'h8000_0000 | (32'(r.id & 8'((1 << ID_W) - 1)) << 16) | 32'd20,
+               "CAP_INFO of AW_BURST_RESERVED");
+    expect_reg(RegCapAddrLo, 32'h0000_1000, "CAP_ADDR_LO");
+    expect_reg(RegCapAddrHi, ADDR_W == 64 ? 32'hFFFF_FFF0 : 32'h0, "CAP_ADDR_HI");
+    reg_read(RegCycleLo, rd_value);
+    reg_read(RegCycleHi, rd_value);
+    reg_read(RegCapCycleLo, rd_value);
+    reg_read(RegCapCycleHi, rd_value);
+    expect_reg(RegIrqStatus, 32'h1, "IRQ_STATUS after an error");
+    expect_reg(RegStickyLo, 32'h0010_0000, "STICKY_LO after AW_BURST_RESERVED");
+    expect_reg(RegRuleCount + 4 * 20, 32'h1, "RULE_COUNT 20");
+    // clears in the cycle of an error: the capture is cleared and takes nothing, the
+    // sticky bit, the interrupt status and the counter keep the event
+    q.aw.burst = BurstReserved;
+    race(RegCtrl, 32'h3, q);
+    expect_reg(RegCapInfo, 32'h0, "CAP_INFO after CLEAR_CAPTURE in the cycle of an error");
+    race(RegCtrl, 32'h5, q);
+    expect_reg(RegRuleCount + 4 * 20, 32'h1, "RULE_COUNT 20 after CLEAR_COUNTERS with an error");
+    race(RegStickyLo, 32'hFFFF_FFFF, q);
+    expect_reg(RegStickyLo, 32'h0010_0000, "STICKY_LO cleared in the cycle of an error");
+    race(RegIrqStatus, 32'h1, q);
+    expect_reg(RegIrqStatus, 32'h1, "IRQ_STATUS cleared in the cycle of an error");
+    // an error in the cycle after the clear is captured
+    race(RegCtrl, 32'h3, idle_pins(1'b1));
+    directed_pins = q;
+    tick();
+    directed_pins = idle_pins(1'b1);
+    tick(4);
+    reg_read(RegCapInfo, rd_value);
+    checks++;
+    if (!rd_value[31] && !ref_only) fail("no capture after CLEAR_CAPTURE");
+    // a disabled rule: no pulse, no sticky bit, no count; then the checker disabled
+    reg_write(RegCtrl, 32'h0);
+    reg_write(RegRuleEnLo, 32'hFFEF_FFFF);
+    reg_write(RegCtrl, 32'h3);
+    reg_write(RegStickyLo, 32'hFFFF_FFFF);
+    directed_pins = q;
+    tick();
+    directed_pins = idle_pins(1'b1);
+    tick(4);
+    expect_reg(RegStickyLo, 32'h0, "STICKY_LO with the rule disabled");
+    expect_reg(RegCapInfo, 32'h0, "CAP_INFO with the rule disabled");
+    reg_write(RegRuleEnLo, 32'hFFFF_FFFF);  // refused: enabled
+    reg_write(RegCtrl, 32'h0);
+    reg_write(RegRuleEnLo, 32'hFFFF_FFFF);
+    directed_pins = q;
+    tick();
+    directed_pins = idle_pins(1'b1);
+    tick(4);
+    expect_reg(RegCapInfo, 32'h0, "CAP_INFO with CTRL.ENABLE 0");
+    reg_write(RegCtrl, 32'h1);
+    // statistics cleared in the cycle of a completion
+    q = idle_pins(1'b1);
+    q.ar = plain_req(8'h0, 64'h40, 8'd0, 3'd0, BurstIncr);
+    q.arvalid = 1;
+    q.arready = 1;
+    directed_pins = q;
+    tick();
+    directed_pins = idle_pins(1'b1);
+    tick(3);
+    q = idle_pins(1'b1);
+    q.rvalid = 1;
+    q.rready = 1;
+    q.rlast = 1;
+    q.rid = 0;
+    race(RegCtrl, 32'h9, q);
+    expect_reg(RegRCompleted, 32'h1, "R_COMPLETED cleared in the cycle of a completion");
+    reg_read(RegRLatSumLo, rd_value);
+    reg_read(RegRLatSumHi, rd_value);
+    reg_read(RegRLatMax, rd_value);
+    reg_read(RegRHighWater, rd_value);
+    reg_read(RegStatus, rd_value);
+    // then random accesses of every kind with traffic and resets
+    models_on = 1;
+    p = idle_pins(1'b0);
+    checker_reset(2);
+    reg_rate = 30;
+    for (int k = 0; k < 3000; k++) begin
+      if (lite.idle() && exp_b_err.size() == 0 && rng.chance(reg_rate)) random_reg_access(1'b1);
+      tick();
+    end
+    drain();
+    reg_wait_idle();
+    read_everything();
+  endtask
+
+  // ------------------------------------------------------------------ stress
+  // More requests in flight than the checker tracks (the paused modes and their drains),
+  // corrupted pins, time-outs, configuration changes, port and checker resets.
+  task automatic run_stress(longint cycles);
+    configure(16'(3 + rng.below(30)), 16'(10 + rng.below(200)), 1'b1);
+    reg_rate = 8;
+    for (longint k = 0; k < cycles; k++) begin
+      if (lite.idle() && exp_b_err.size() == 0 && rng.chance(reg_rate)) random_reg_access(1'b1);
+      if (k % 4000 == 3999) begin
+        configure(16'(rng.chance(20) ? 0 : 3 + rng.below(30)), 16'(rng.chance(20
+                  ) ? 0 : 10 + rng.below(200)), 1'(rng.below(2)));
+      end
+      if (reset_rate > 0 && rng.below(10000) < reset_rate && port_reset_left == 0) begin
+        if (rng.chance(60)) port_reset(1 + int'(rng.below(3)));
+        else begin
+          checker_reset(1 + int'(rng.below(3)), rng.chance(50));
+          configure(16'(3 + rng.below(30)), 16'(10 + rng.below(200)), 1'b1);
+        end
+      end
+      tick();
+    end
+    corrupt_rate = 0;
+    drain();
+    reg_wait_idle();
+    tick(4);
+    read_everything();
+  endtask
+
+
+  // ------------------------------------------------------------------ limits
+  // The counts' ends on a quiet port: beat counts past 511, ages and wait counts past 65,535
+  // (time-outs of 65,535 fire once), the paused counts held at their range ends.
+  pins_t limit_seq[$];
+  int limit_rep[$];
+  function automatic void lpins(pins_t q, int count = 1);
+    limit_seq.push_back(q);
+    limit_rep.push_back(count);
+  endfunction
+
+  // MAX_WRITES + 1 AW beats from an empty list: the write direction pauses with
+  // ADDR_PENDING and DATA_PENDING MAX_WRITES + 1.
+  function automatic void lpaused_write();
+    pins_t q = idle_pins(1'b1);
+    lpins(idle_pins(1'b0), 2);
+    lpins(idle_pins(1'b1), 2);
+    lstatus();
+    q.aw = plain_req(8'h0, addr_t'(64'h2000), 8'd0, 3'd0, BurstIncr);
+    q.awvalid = 1;
+    q.awready = 1;
+    lpins(q, MAX_WRITES + 1);
+  endfunction
+
+  // A read of STATUS (an entry of no cycles): the paused flags and tracked counts.
+  function automatic void lstatus();
+    lpins(idle_pins(1'b1), 0);
+  endfunction
+
+  // A B beat after two quiet cycles: B_NO_WRITE when the write direction is tracked again.
+  function automatic void lprobe_b();
+    pins_t q = idle_pins(1'b1);
+    lpins(q, 2);
+    q.bvalid = 1;
+    q.bready = 1;
+    q.bid = 8'h1;
+    lpins(q);
+    lpins(idle_pins(1'b1), 2);
+  endfunction
+
+  function automatic void build_limits();
+    pins_t q = idle_pins(1'b1);
+    req_t  r = plain_req(8'h0, addr_t'(64'h2000), 8'd255, 3'd0, BurstIncr);
+    // a write and a read of 256 beats that run on past 511 beats
+    q.aw = r;
+    q.awvalid = 1;
+    q.awready = 1;
+    q.ar = r;
+    q.arvalid = 1;
+    q.arready = 1;
+    lpins(q);
+    q = idle_pins(1'b1);
+    q.wvalid = 1;
+    q.wready = 1;
+    q.wstrb = 0;
+    q.wlast = 0;
+    q.rvalid = 1;
+    q.rready = 1;
+    q.rid = 0;
+    q.rlast = 0;
+    lpins(q, 520);
+    q.wlast = 1;
+    q.rlast = 1;
+    lpins(q);
+    q = idle_pins(1'b1);
+    q.bvalid = 1;
+    q.bready = 1;
+    q.bid = 0;
+    lpins(q);
+    // a write and a read waiting 65,540 cycles for their responses, B waiting as long for
+    // BREADY
+    r.len = 0;
+    q = idle_pins(1'b1);
+    q.aw = r;
+    q.awvalid = 1;
+    q.awready = 1;
+    q.ar = r;
+    q.arvalid = 1;
+    q.arready = 1;
+    q.wvalid = 1;
+    q.wready = 1;
+    q.wlast = 1;
+    q.wstrb = 1;
+    lpins(q);
+    q = idle_pins(1'b1);
+    q.bvalid = 1;
+    q.bid = 0;
+    lpins(q, 65540);
+    q.bready = 1;
+    q.rvalid = 1;
+    q.rready = 1;
+    q.rid = 0;
+    q.rlast = 1;
+    lpins(q);
+    lpins(idle_pins(1'b1), 2);
+    // paused writes, ADDR_PENDING alone held at 0: three B beats for two writes, then their
+    // data drains the direction, and a B beat with no write is judged
+    lpaused_write();
+    lstatus();
+    q = idle_pins(1'b1);
+    q.bvalid = 1;
+    q.bready = 1;
+    lpins(q, MAX_WRITES + 2);
+    lstatus();
+    q = idle_pins(1'b1);
+    q.wvalid = 1;
+    q.wready = 1;
+    q.wlast = 1;
+    q.wstrb = 1;
+    lpins(q, MAX_WRITES + 1);
+    lstatus();
+    lprobe_b();
+    lstatus();
+    // paused writes, DATA_PENDING alone held at -255: 300 data bursts, then 255 cycles of an
+    // AW and a B beat together, then the B beats of the writes still open drain it
+    lpaused_write();
+    q = idle_pins(1'b1);
+    q.wvalid = 1;
+    q.wready = 1;
+    q.wlast = 1;
+    q.wstrb = 1;
+    lpins(q, 300);
+    q = idle_pins(1'b1);
+    q.aw = r;
+    q.awvalid = 1;
+    q.awready = 1;
+    q.bvalid = 1;
+    q.bready = 1;
+    lpins(q, 255);
+    q = idle_pins(1'b1);
+    q.bvalid = 1;
+    q.bready = 1;
+    lpins(q, MAX_WRITES + 1);
+    lprobe_b();
+    // the write direction paused; ADDR_PENDING and DATA_PENDING held at 255 (260 AW beats),
+    // DATA_PENDING at -255 (520 one-beat data bursts), ADDR_PENDING at 0 (270 B beats); 255 AW
+    // and 255 B beats then drain it only if every count was held: a B beat with no write is
+    // judged again
+    q = idle_pins(1'b1);
+    q.aw = r;
+    q.awvalid = 1;
+    q.awready = 1;
+    lpins(q, MAX_WRITES + 261);
+    q = idle_pins(1'b1);
+    q.wvalid = 1;
+    q.wready = 1;
+    q.wlast = 1;
+    q.wstrb = 1;
+    lpins(q, 520);
+    q = idle_pins(1'b1);
+    q.bvalid = 1;
+    q.bready = 1;
+    lpins(q, 270);
+    q = idle_pins(1'b1);
+    q.aw = r;
+    q.awvalid = 1;
+    q.awready = 1;
+    lpins(q, 255);
+    q = idle_pins(1'b1);
+    q.bvalid = 1;
+    q.bready = 1;
+    lpins(q, 256);
+    lpins(idle_pins(1'b1), 2);
+    // the read direction paused, READ_PENDING held at 255 (260 AR beats); 255 last R beats
+    // drain it, and an R beat with no read is judged again
+    q = idle_pins(1'b1);
+    q.ar = r;
+    q.arvalid = 1;
+    q.arready = 1;
+    lpins(q, MAX_READS + 261);
+    q = idle_pins(1'b1);
+    q.rvalid = 1;
+    q.rready = 1;
+    q.rlast = 1;
+    lpins(q, 256);
+    lpins(idle_pins(1'b1), 4);
+  endfunction
+
+  task automatic run_limits();
+    bit [31:0] d;
+    models_on = 0;
+    directed_pins = idle_pins(1'b1);
+    tick(2);
+    configure(16'hFFFF, 16'hFFFF, 1'b1);
+    limit_seq.delete();
+    limit_rep.delete();
+    build_limits();
+    foreach (limit_seq[k]) begin
+      directed_pins = limit_seq[k];
+      if (limit_rep[k] == 0) begin
+        reg_read(RegStatus, d);
+        $display("tb_axi_check: limits: STATUS %h at cycle %0d", d, cyc);
+      end
+      tick(limit_rep[k]);
+      if (k == 3) begin
+        directed_pins = idle_pins(1'b1);
+        read_everything();
+      end
+    end
+    directed_pins = idle_pins(1'b1);
+    tick(2);
+    read_everything();
+    expect_reg(RegWLatMax, 32'hFFFF, "W_LAT_MAX after a response 65,540 cycles late");
+    expect_reg(RegRLatMax, 32'hFFFF, "R_LAT_MAX after a response 65,540 cycles late");
+    expect_reg(RegRuleCount + 4 * RWRespTimeout, 32'h1, "W_RESP_TIMEOUT at 65,535: once");
+    expect_reg(RegRuleCount + 4 * RRRespTimeout, 32'h1, "R_RESP_TIMEOUT at 65,535: once");
+    expect_reg(RegRuleCount + 4 * (RReadyTimeout + ChB), 32'h1, "B_READY_TIMEOUT at 65,535: once");
+    reg_read(RegStatus, d);
+  endtask
+
+  // ------------------------------------------------------------------ main
+  initial begin
+    longint txns;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "legal";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("txns=%d", txns)) txns = 2000;
+    if (!$value$plusargs("reset_rate=%d", reset_rate)) reset_rate = 0;
+    if (!$value$plusargs("corrupt_rate=%d", corrupt_rate)) corrupt_rate = 0;
+    ref_only = $test$plusargs("ref_only");
+    rng = new(seed * 32'h9E37_79B9 + 1);
+    shape = default_shape(ADDR_W, DataBytes, ID_W, MAX_WRITES, MAX_READS);
+    void'($value$plusargs("ready_rate=%d", shape.ready_rate));
+    void'($value$plusargs("valid_rate=%d", shape.valid_rate));
+    if (test_name == "stress") begin
+      shape.max_writes = 2 * MAX_WRITES + 1;
+      shape.max_reads  = 2 * MAX_READS + 1;
+    end
+    master = new(shape, rng.next());
+    void'($value$plusargs("scramble=%d", master.scramble_rate));
+    slave = new(shape, rng.next());
+    lite = new(rng.next());
+    ref_model = new(ADDR_W, DataBytes, ID_W, MAX_WRITES, MAX_READS);
+    foreach (rule_seen[k]) rule_seen[k] = 0;
+    p  = idle_pins(1'b0);
+    lp = '{default: 0};
+    $display(
+        "tb_axi_check: test %s seed %0d, ADDR_W %0d DATA_W %0d ID_W %0d MAX_WRITES %0d MAX_READS %0d",
+        test_name, seed, ADDR_W, DATA_W, ID_W, MAX_WRITES, MAX_READS);
+    // reset, from the random initial state (the register test starts on a quiet port)
+    directed_pins = idle_pins(1'b1);
+    models_on = test_name != "registers" && test_name != "limits";
+    rst_left = 4;
+    port_reset_left = 6;
+    tick(8);
+    case (test_name)
+      "legal": begin
+        run_legal(txns);
+        if (n_error_pulses != 0)
+          fail($sformatf("%0d error pulses on legal traffic", n_error_pulses));
+        foreach (rule_seen[k])
+        if (rule_seen[k] != 0)
+          fail($sformatf("the reference flagged %s on legal traffic", rule_name(k)));
+        if (errors == 0)
+          $display(
+              "tb_axi_check: figure: legal transactions %0d with no error (%0d writes, %0d reads)",
+              master.n_writes_done + master.n_reads_done,
+              master.n_writes_done,
+              master.n_reads_done
+          );
+      end
+      "faults": run_faults();
+      "registers": run_registers();
+      "stress": run_stress(txns);
+      "limits": run_limits();
+      default: fail({"unknown test ", test_name});
+    endcase
+    $display("tb_axi_check: %0d cycles, %0d checks, %0d register reads, %0d writes, %0d SLVERR",
+             cyc, checks, n_reg_reads, n_reg_writes, n_slverr);
+    $display(
+        "tb_axi_check: %0d port resets, %0d checker resets, %0d error pulses, %0d triggers, %0d irq cycles",
+        n_port_resets, n_checker_resets, n_error_pulses, n_triggers, n_irq);
+    $display(
+        "tb_axi_check: traffic: %0d writes, %0d reads, %0d FIXED, %0d INCR, %0d WRAP, %0d narrow, %0d unaligned, %0d exclusive",
+        master.n_writes_done, master.n_reads_done, master.n_burst[0], master.n_burst[1],
+        master.n_burst[2], master.n_narrow, master.n_unaligned, master.n_excl);
+    $display(
+        "tb_axi_check: traffic: %0d W beats before their AW, %0d B out of order, %0d R out of order, %0d R interleaved, %0d EXOKAY, %0d SLVERR or DECERR",
+        master.n_w_lead, slave.n_b_out_of_order, slave.n_r_out_of_order, slave.n_interleave,
+        slave.n_exokay, slave.n_err);
+    $display("tb_axi_check: paused: %0d write, %0d read; drained: %0d write, %0d read", n_w_paused,
+             n_r_paused, n_w_drain, n_r_drain);
+    if (checks == 0) fail("nothing was checked");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
