@@ -104,10 +104,12 @@ INFLIGHT_MAX instructions in flight, in issue order, and follows the tap contrac
 completion (``exec_fire``) applies to the oldest instruction in flight, counting one that
 issues in the same cycle (in-cycle order: the issue first, then the completion).
 
-* **Sync.** After reset the queue is not synced: it ignores issues and completions. The
-  first capture cycle with ``pipe_empty`` high syncs it, and that cycle's issue and
-  completion are already followed. STATUS.SYNCED shows it. Nothing else ever unsyncs it
-  but reset.
+* **Sync.** By the tap contract nothing is in flight at the start of a capture cycle with
+  ``pipe_empty`` high, so every such cycle is a *sync cycle*: the queue starts it from the
+  empty state (in-flight count 0, no entry stored, paused mode off), whatever it held, and
+  follows that cycle's issue and completion from there by the rules below. After reset the
+  queue is not synced and ignores issues and completions until its first sync cycle;
+  STATUS.SYNCED is 1 from the cycle after that one until reset. See `Sync cycles`_.
 * **Counts.** An in-flight count (8 bits, saturating at 255) counts every instruction in
   flight; an issue and a completion in one cycle leave it unchanged. The stored count
   counts the entries held (at most INFLIGHT_MAX).
@@ -115,8 +117,9 @@ issues in the same cycle (in-cycle order: the issue first, then the completion).
   instructions in flight (not paused, in flight = INFLIGHT_MAX at the start of the cycle,
   an issue, no completion) is the *overflowing issue*; it starts the *paused* mode: that
   instruction and every later issue are counted but not stored, until the in-flight count
-  returns to zero at the end of a cycle. STATUS.PAUSED reads the mode's register (1 from
-  the cycle after the overflowing issue); STICKY.OVERFLOW and
+  returns to zero at the end of a cycle or a sync cycle comes, whichever is first.
+  STATUS.PAUSED reads the mode's register (1 from the cycle after the overflowing issue,
+  0 from the cycle after the cycle that ends the mode); STICKY.OVERFLOW and
   IRQ_STATUS.OVERFLOW are set by the overflowing issue only (an issue while already
   paused is not one).
 * **Head.** The head is the oldest instruction in flight when it is a stored entry (or
@@ -127,6 +130,37 @@ issues in the same cycle (in-cycle order: the issue first, then the completion).
   with the head's PC. Killed completions remove their entry and retire nothing.
 * **Underrun.** A completion with nothing in flight and no issue in the same cycle removes
   nothing and sets STICKY.UNDERRUN.
+
+"At the start of the cycle" is the state the previous cycle left, except in a sync cycle,
+where it is the empty state.
+
+Sync cycles
+-----------
+
+A sync cycle's outcome depends only on its own issue and completion:
+
+=========  ==========  ============================================  ===============
+issue      completion  in the sync cycle                             in flight after
+=========  ==========  ============================================  ===============
+no         no          nothing                                       0
+yes        no          the issue is stored as the only entry         1
+yes        yes         the completion applies to the same-cycle      0
+                       issue: without kill a retire with its pc
+no         yes         an underrun (STICKY.UNDERRUN), no retire      0
+=========  ==========  ============================================  ===============
+
+A sync cycle never overflows (INFLIGHT_MAX >= 1), ends the paused mode, and drops every
+entry the queue held before it; the first sync cycle after reset and every later one
+follow the same table. From a sync cycle on, the queue's PCs are right again for as long
+as the tap keeps its contract, whatever happened before it. A tap fault in between (an
+underrun, a completion or an issue the tap did not show) shifts the queue against the
+core's pipeline: RETIRE_PC, DMEM_WRITE and the head's event pcs are then those of the
+wrong instruction until the next sync cycle. An underrun is the only such fault the queue
+sees. A core that keeps its pipe busy shows ``pipe_empty`` rarely, and the window lasts
+until it does.
+
+In STATUS, for the cycle after a sync cycle: SYNCED reads 1, PAUSED 0, INFLIGHT 1 after an
+issue without a completion and 0 otherwise.
 
 Comparators
 ===========
@@ -210,7 +244,7 @@ AXI4-Lite, 32-bit data, 12-bit address, ``addr[1:0]`` ignored. Comparator *i* at
 offset       name            access  reset       fields
 ===========  ==============  ======  ==========  ================================================
 0x000        ID              RO      0x41505457  "APTW"
-0x004        VERSION         RO      0x00010000  1.0.0
+0x004        VERSION         RO      0x00010100  1.1.0
 0x008        PARAM           RO      parameters  see Parameters
 0x010        CTRL            W1P     0           [0] CLEAR_CAPTURE; [1] CLEAR_COUNTERS
 0x014        CMP_ENABLE      RW      0           [NUM_CMP-1:0] comparator enables
@@ -282,11 +316,11 @@ signal               dir     meaning
 ``cap_decode_pc``    in      its pc
 ``cap_exec_fire``    in      a completion
 ``cap_exec_kill``    in      qualifies the completion: wrong path
-``cap_pipe_empty``   in      syncs the queue (see Sync)
+``cap_pipe_empty``   in      a sync cycle (see Sync)
 ``head_valid``       out     the head is known (see Head)
 ``head_pc``          out     the head's pc (don't care when not valid)
 ``retire_valid``     out     a retire: completion, no kill, head known
-``synced``           out     *reg*: the queue is synced
+``synced``           out     *reg*: a sync cycle was seen since reset
 ``paused``           out     *reg*: the paused mode is on
 ``inflight_count``   out     *reg*: in-flight count [7:0]
 ``overflow_event``   out     this cycle's issue overflows
@@ -314,9 +348,11 @@ Verification
 ============
 
 * Unit tests of ``apron_watch_cmp`` (every source and mode at the range edges A - 1, A,
-  B - 1, B, and masks) and of ``apron_watch_queue`` (sync, same-cycle issue and
-  completion, overflow and drain, kill, underrun, reset in operation), written from this
-  document by someone other than the designer.
+  B - 1, B, and masks) and of ``apron_watch_queue`` (the first sync, a sync cycle with
+  entries held, in the paused mode and after an underrun or a hidden completion, each
+  row of the sync-cycle table, same-cycle issue and completion, overflow and drain, kill,
+  underrun, reset in operation), written from this document by someone other than the
+  designer.
 * A top-level testbench: the project's C core model runs the RV programs and drives the
   tap; a reference model written from this document predicts every ``trig_pulse``,
   ``trig_out``, capture, counter and ``irq``, and the testbench compares them exactly, on
@@ -326,7 +362,7 @@ Verification
   the predicted cycle with the END record.
 * A unit test of ``apron_watch_slots`` against its own reference (AND pairs, the Kth hit
   up to the saturation of the 16-bit count, sequences and windows, reset in operation).
-* Proofs (SymbiYosys, unbounded): the queue's count, order and overflow rule; a disabled
+* Proofs (SymbiYosys, unbounded): the queue's count, order, overflow and sync rules; a disabled
   slot never fires, a second step never before its first nor outside its window, the Kth
   hit and the count's saturation; the first-hit capture; every 32-bit HIT_COUNT counter
   at saturation from any state. Each property also runs as a bound checker.

@@ -1,5 +1,6 @@
 // apron_watch retire-PC queue: the issue PCs of the instructions in flight, in issue order, so
-// that each completion without kill gets its PC. Past INFLIGHT_MAX it pauses until the drain.
+// that each completion without kill gets its PC. Past INFLIGHT_MAX it pauses until the drain;
+// every pipe_empty cycle resynchronises it to the empty pipe.
 `include "apron_defs.vh"
 `include "apron_watch_defs.vh"
 
@@ -46,28 +47,42 @@ module apron_watch_queue #(
   reg  [INFLIGHT_MAX*XLEN-1:0] entry_pc_reg;
   reg  [INFLIGHT_MAX*XLEN-1:0] entry_pc_next;
 
+  // ---------------------------------------------------------------- start of the cycle
+  // By the tap contract nothing is in flight at the start of a pipe_empty cycle, so that
+  // cycle starts from the empty state whatever the queue held: a completion the tap hid, an
+  // underrun or the paused mode ends there.
+  wire                         resync;
+  wire [       INFLIGHT_W-1:0] start_inflight;
+  wire [         STORED_W-1:0] start_stored;
+  wire                         start_paused;
+
+  assign resync         = cap_pipe_empty;
+  assign start_inflight = resync ? INFLIGHT_ZERO : inflight_reg;
+  assign start_stored   = resync ? STORED_ZERO : stored_reg;
+  assign start_paused   = !resync && paused_reg;
+
   // ---------------------------------------------------------------- this cycle's events
   // Until the first pipe_empty the queue cannot know what is in flight, so it follows
   // nothing; the syncing cycle itself starts from an empty pipe and is followed.
-  wire                         active;
-  wire                         issue;
-  wire                         complete;
-  wire                         empty_at_start;
-  wire                         any_stored;
-  wire                         overflow_now;
-  wire                         store_issue;
-  wire                         issue_is_head;
-  wire                         underrun_now;
+  wire active;
+  wire issue;
+  wire complete;
+  wire empty_at_start;
+  wire any_stored;
+  wire overflow_now;
+  wire store_issue;
+  wire issue_is_head;
+  wire underrun_now;
 
-  assign active         = synced_reg || cap_pipe_empty;
+  assign active         = synced_reg || resync;
   assign issue          = active && cap_decode_fire;
   assign complete       = active && cap_exec_fire;
-  assign empty_at_start = (inflight_reg == INFLIGHT_ZERO);
-  assign any_stored     = (stored_reg != STORED_ZERO);
+  assign empty_at_start = (start_inflight == INFLIGHT_ZERO);
+  assign any_stored     = (start_stored != STORED_ZERO);
   // Outside the paused mode every instruction in flight is stored, so a full in-flight
   // count means a full queue.
-  assign overflow_now   = issue && !complete && !paused_reg && (inflight_reg == INFLIGHT_LIMIT);
-  assign store_issue    = issue && !paused_reg && !overflow_now;
+  assign overflow_now   = issue && !complete && !start_paused && (start_inflight == INFLIGHT_LIMIT);
+  assign store_issue    = issue && !start_paused && !overflow_now;
   // An issue into an empty pipe is the oldest instruction in flight in its own cycle.
   assign issue_is_head  = store_issue && empty_at_start && !any_stored;
   assign underrun_now   = complete && empty_at_start && !issue;
@@ -78,18 +93,18 @@ module apron_watch_queue #(
 
   // ---------------------------------------------------------------- counts
   always @* begin
-    synced_next   = synced_reg || cap_pipe_empty;
+    synced_next   = synced_reg || resync;
     // An issue and a completion in one cycle leave the count unchanged, also at saturation;
     // a completion alone removes nothing only in an underrun.
-    inflight_next = inflight_reg;
+    inflight_next = start_inflight;
     if (issue && !complete) begin
-      if (inflight_reg != INFLIGHT_SAT) begin
-        inflight_next = inflight_reg + INFLIGHT_ONE;
+      if (start_inflight != INFLIGHT_SAT) begin
+        inflight_next = start_inflight + INFLIGHT_ONE;
       end
     end else if (complete && !issue && !empty_at_start) begin
-      inflight_next = inflight_reg - INFLIGHT_ONE;
+      inflight_next = start_inflight - INFLIGHT_ONE;
     end
-    paused_next = paused_reg || overflow_now;
+    paused_next = start_paused || overflow_now;
     if (inflight_next == INFLIGHT_ZERO) begin
       paused_next = 1'b0;
     end
@@ -116,10 +131,10 @@ module apron_watch_queue #(
   endgenerate
 
   always @* begin
-    stored_after_remove = stored_reg;
+    stored_after_remove = start_stored;
     entry_pc_next       = entry_pc_reg;
     if (remove_stored) begin
-      stored_after_remove = stored_reg - STORED_ONE;
+      stored_after_remove = start_stored - STORED_ONE;
       entry_pc_next       = entry_pc_shifted;
     end
     stored_next = insert ? stored_after_remove + STORED_ONE : stored_after_remove;

@@ -1,7 +1,7 @@
 // Bound checker of apron_watch_queue (doc/watch.rst, "The retire-PC queue"): completions
 // retire the stored issue PCs in issue order, the in-flight count follows issues and
-// completions, the stored entries never exceed INFLIGHT_MAX, and the events and modes
-// happen only in their cycles.
+// completions from the empty state in every pipe_empty cycle, the stored entries never exceed
+// INFLIGHT_MAX, and the events and modes happen only in their cycles.
 module apron_watch_queue_sva #(
     parameter integer XLEN         = 32,
     parameter integer INFLIGHT_MAX = 4
@@ -29,7 +29,10 @@ module apron_watch_queue_sva #(
   bit defined = 1'b0;
 
   wire following = synced || cap_pipe_empty;
-  wire in_flight_start = inflight_count != 8'd0;
+  // the state at the start of the cycle: empty in a pipe_empty (sync) cycle
+  wire [7:0] start_count = cap_pipe_empty ? 8'd0 : inflight_count;
+  wire start_paused = paused && !cap_pipe_empty;
+  wire in_flight_start = start_count != 8'd0;
 
   a_retire_is_known_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -55,9 +58,9 @@ module apron_watch_queue_sva #(
 
   a_overflow_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      overflow_event == (following && cap_decode_fire && !cap_exec_fire && !paused &&
-                         inflight_count == 8'(INFLIGHT_MAX)))
-  else $error("watch queue: overflow_event %b at in-flight %0d", overflow_event, inflight_count);
+      overflow_event == (following && cap_decode_fire && !cap_exec_fire && !start_paused &&
+                         start_count == 8'(INFLIGHT_MAX)))
+  else $error("watch queue: overflow_event %b at in-flight %0d", overflow_event, start_count);
 
   a_synced_stays :
   assert property (@(posedge clk) disable iff (!rst_n) synced |=> synced)
@@ -72,13 +75,13 @@ module apron_watch_queue_sva #(
   else $error("watch queue: state after reset");
 
   a_paused_has_inflight :
-  assert property (@(posedge clk) disable iff (!rst_n) paused |-> in_flight_start)
+  assert property (@(posedge clk) disable iff (!rst_n) paused |-> inflight_count != 8'd0)
   else $error("watch queue: paused with nothing in flight");
 
   a_count_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      following && inflight_count != 8'd255 |=> inflight_count == 8'($past(
-      inflight_count
+      following && start_count != 8'd255 |=> inflight_count == 8'($past(
+      start_count
   ) + $past(
       cap_decode_fire
   ) - ($past(
@@ -88,6 +91,21 @@ module apron_watch_queue_sva #(
   ))))
   else $error("watch queue: in-flight count %0d", inflight_count);
 
+  // a sync cycle: nothing paused after it, at most its own issue in flight
+  a_sync_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_pipe_empty |=> synced && !paused &&
+      inflight_count == 8'($past(
+      cap_decode_fire && !cap_exec_fire
+  )))
+  else
+    $error(
+        "watch queue: state %0d in flight, paused %b after a sync cycle", inflight_count, paused
+    );
+
+  a_sync_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_pipe_empty |-> !overflow_event)
+  else $error("watch queue: overflow in a sync cycle");
+
   a_count_frozen_before_sync :
   assert property (@(posedge clk) disable iff (!rst_n) !following |=> $stable(inflight_count))
   else $error("watch queue: in-flight count moved before sync");
@@ -96,6 +114,9 @@ module apron_watch_queue_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) overflow_event);
   c_retire_after_drain :
   cover property (@(posedge clk) disable iff (!rst_n) $fell(paused) ##[1:$] retire_valid);
+  c_resync_held :
+  cover property (@(posedge clk) disable iff (!rst_n) synced && cap_pipe_empty &&
+      inflight_count != 8'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -103,8 +124,10 @@ module apron_watch_queue_sva #(
       defined <= 1'b1;
     end else if (defined && following) begin
       logic [XLEN-1:0] after_issue[$];
+      // a sync cycle drops whatever the queue held
+      if (cap_pipe_empty) stored.delete();
       after_issue = stored;
-      if (cap_decode_fire && !paused && !overflow_event) after_issue.push_back(cap_decode_pc);
+      if (cap_decode_fire && !start_paused && !overflow_event) after_issue.push_back(cap_decode_pc);
       a_head_known :
       assert (head_valid == (after_issue.size() != 0))
       else $error("watch queue: head_valid %b with %0d stored", head_valid, after_issue.size());
