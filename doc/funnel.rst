@@ -8,7 +8,7 @@ every monitor's records on one time axis. It is a companion block of apron-trace
 its own top module, file list (``rtl/apron_funnel.f``) and tests, and needs no monitor
 instance. It reuses the monitor's ``apron_axil_slave``, ``apron_ram_1r1w`` and
 ``apron_axis_master``; the record format is the monitor's (see the apron-trace block
-specification, "Trace records"), with the SOURCE record defined here.
+specification, "Trace records"), with the SOURCE and MALFORMED records defined here.
 
 .. contents::
    :local:
@@ -29,11 +29,12 @@ Block diagram
         |            | counters         |              | tlast, tid        | out_ready+-------------+    _tid
         |            +------------------+              +-------------------+
         |               x NUM_SOURCES                    ^    ^        ^
-        |                  | counts, err_*, in_session   |    | hold   | enable
+        |                  | counts, err_*, in_session   |    | hold,  | enable
+        |                  |                             |    | run_idle
         |                  v                             |    |        |
         |            +--------------+   reg bus  +--------------------+
         |            | axil_slave   |<---------->| funnel_regs        |--> irq
-   s_axil_* <------->|              |            | CTRL, HOLD, status, |
+   s_axil_* <------->|              |            | CTRL, HOLD, RUN_IDLE|
         |            +--------------+            | counters, sticky    |
         |                                        +--------------------+
         |            +------------------+            ^ ts_value
@@ -48,8 +49,10 @@ unit                        role
 ==========================  ==================================================================
 ``apron_funnel``            top level: ports, parameter legality, wiring only
 ``apron_funnel_input``      one per source: tready, IN_DEPTH-record FIFO over
-                            ``apron_ram_1r1w``, enable gate, record-sequence check, counters
-``apron_funnel_arbiter``    round-robin choice, runs, SOURCE records, tlast and tid
+                            ``apron_ram_1r1w``, enable gate, record-sequence check and the
+                            MALFORMED rewrite, counters
+``apron_funnel_arbiter``    round-robin choice, runs, SOURCE records, idle close, tlast and
+                            tid
 ``apron_funnel_timebase``   the shared 64-bit time ``ts_value``
 ``apron_funnel_regs``       register map, SLVERR decode, sticky bits, interrupt
 ``apron_axil_slave``        the monitor's AXI4-Lite protocol engine (unchanged)
@@ -140,6 +143,25 @@ monitor samples it in its capture stage, so its absolute times are one less than
 funnel's time in the cycle it reports them (see the apron-trace block specification,
 "Timebase").
 
+Record types on m_axis
+======================
+
+Every beat on ``m_axis`` is one record; its TYPE field ([3:0]) is one of these:
+
+======  ===========  ================================================================
+TYPE    record       origin
+======  ===========  ================================================================
+1 .. 7  the monitor  an input record that passed the record-sequence check, payload
+        records      untouched (the apron-trace block specification, "Trace records")
+8       SOURCE       written only by the funnel: opens or closes a run (below)
+15      MALFORMED    written only by the funnel: an input record that the check marked
+                     malformed, type field rewritten (below)
+======  ===========  ================================================================
+
+Types 0 and 9 to 14 never leave the funnel: an input record of such a type is malformed
+and leaves as MALFORMED. No input can therefore put a SOURCE record on ``m_axis``: every
+type-8 beat is the funnel's own framing.
+
 The SOURCE record
 =================
 
@@ -163,6 +185,17 @@ A record is *emitted* in the cycle the arbiter hands it to the output slice
 ``tlast`` = 0. A *closing* SOURCE record (CLOSE = 1) carries ``tlast`` = 1 and is emitted
 only to end a run whose last record went out without tlast (see Runs).
 
+The MALFORMED record
+====================
+
+Type 15, written only by the funnel. It is an input record that the record-sequence check
+marked malformed (any kind), with its TYPE field [3:0] replaced by 15; every other bit of
+the record and its tlast are kept as taken. The rewrite is made as the record is written
+into the input's FIFO, so the record is queued, emitted and framed like any other (its
+tlast is the run rule's *head_last*), and counted like every malformed record (PASSED,
+MALFORMED, ERR_STICKY, IRQ_STATUS; see Record-sequence check). The original type is not
+kept; the kind of the error is in ERR_STICKY.
+
 Runs
 ====
 
@@ -182,8 +215,14 @@ Terms, for input *i* in a cycle:
 
 The arbiter holds: ``run_open`` (a run's opening SOURCE record was emitted and the run
 has not ended), ``run_source`` (the source of the current or last run; N - 1 after reset,
-so that input 0 is first), and ``run_count`` (records of the current run emitted so far,
-16 bits, saturating at 65535).
+so that input 0 is first), ``run_count`` (records of the current run emitted so far,
+16 bits, saturating at 65535) and ``idle_count`` (16 bits, saturating at 65535, 0 after
+reset; see Idle close).
+
+In a cycle, with *s* = ``run_source``:
+
+* *idle*: ``run_open`` and not *queued(s)*: the run has no record to send;
+* *idle_reached*: *idle*, RUN_IDLE is not 0 and ``idle_count`` + 1 >= RUN_IDLE.
 
 In each cycle the arbiter chooses at most one beat, in this order:
 
@@ -196,20 +235,26 @@ In each cycle the arbiter chooses at most one beat, in this order:
    *others* is true when any other input is queued (enabled or not), and *hold_reached*
    when HOLD is not 0 and ``run_count`` + 1 >= HOLD. With *end* the run ends in this
    cycle (``run_open`` falls); otherwise it goes on. ``run_count`` adds one.
-2. **Run open, its input not queued.** If *others* or not *enabled(s)*, a closing SOURCE
-   record for *s* is emitted (``tlast`` = 1) and the run ends. Otherwise nothing is
-   emitted and the run stays open: a record arriving on *s* continues it.
+2. **Run open, its input not queued.** If *others* or not *enabled(s)* or
+   *idle_reached*, a closing SOURCE record for *s* is emitted (``tlast`` = 1) and the run
+   ends. Otherwise nothing is emitted and the run stays open: a record arriving on *s*
+   continues it.
 3. **No run open.** If any input is queued, the *winner* is the first queued input in the
    order ``run_source`` + 1, + 2, ..., ``run_source`` (modulo NUM_SOURCES): round-robin,
    starting after the last run's source. Its opening SOURCE record is emitted; the run
    opens with ``run_source`` = winner and ``run_count`` = 0.
 
-When ``out_ready`` is low nothing is emitted and no state changes. In words: a run ends
-at the record that carries its source's tlast, at the HOLD-th record, or at the record
-that empties its input, in each case only if another input has a record waiting at that
-emission; otherwise it goes on. The decision is made at the emission of the record
-itself, from the FIFO levels and the inputs' same-cycle writes, so tlast rides on that
-record with no look-ahead and no bubble. A run that went on and then ran dry while
+At the end of every cycle ``idle_count`` becomes ``idle_count`` + 1 (saturating) if the
+cycle was *idle* and no beat was emitted in it, and 0 otherwise. When ``out_ready`` is
+low nothing is emitted and ``run_open``, ``run_source`` and ``run_count`` do not change;
+``idle_count`` follows its rule in every cycle.
+
+In words: a run ends at the record that carries its source's tlast, at the HOLD-th
+record, or at the record that empties its input, in each case only if another input has
+a record waiting at that emission; otherwise it goes on, until RUN_IDLE cycles without a
+record close it. The decision is made at the emission of the record itself, from the FIFO
+levels and the inputs' same-cycle writes, so tlast rides on that record with no
+look-ahead and no bubble. A run that went on and then ran dry while
 another input got a record cannot put tlast on a record that is already out: the closing
 SOURCE record ends it. That costs one beat, only after the output had an idle slot.
 
@@ -217,8 +262,9 @@ A disabled input is never waited for: its records already queued are emitted (th
 one ends the run with tlast, whatever the other inputs do), and a run whose input is
 disabled and empty is closed at the next free slot.
 
-With NUM_SOURCES = 1 there is never another input: one run lasts from the first record
-after reset until the input is disabled.
+With NUM_SOURCES = 1 there is never another input: a run lasts from its first record
+until RUN_IDLE cycles without a record close it, or until the input is disabled (with
+RUN_IDLE 0, the only way).
 
 HOLD
 ----
@@ -227,6 +273,53 @@ HOLD (register, 16 bits, reset 16) is the number of records after which a run yi
 a waiting input. 0 means no limit: a run then ends only at its source's tlast or when
 its input runs dry. A write to HOLD applies from the next emission, to the run in
 progress too (the comparison is ``run_count`` + 1 >= HOLD).
+
+Idle close
+----------
+
+RUN_IDLE (register, 16 bits, reset 256) closes a run whose input has gone quiet, so that
+a consumer framing packets on tlast gets them also from a single active monitor (or at
+NUM_SOURCES 1). 0 means never: a run then waits for its input without limit, as long as
+no other input waits. ``idle_count`` counts the run's consecutive *idle* cycles so far;
+the *idle_reached* cycle, the RUN_IDLE-th idle cycle in a row, offers the closing SOURCE
+record. If the run's last record is emitted in cycle *t* and nothing is queued on its
+input after it, cycles *t* + 1 .. *t* + RUN_IDLE are idle and the closing record is
+emitted in cycle *t* + RUN_IDLE if the slot is free (on ``m_axis`` from *t* + RUN_IDLE
++ 1); with RUN_IDLE 1 a run closes as soon as its input is empty.
+
+::
+
+   cycle        t       t+1     t+2   ...  t+R      (R = RUN_IDLE, slot free)
+   queued(s)    1       0       0          0
+   idle_count   0       0       1          R-1
+   beat         record  -       -          CLOSE (tlast)
+
+* An idle cycle is one in which the run is open and its input holds no record, judged
+  from the FIFO level register: a record written into the input in an idle cycle is
+  queued from the next one. A record written in the *idle_reached* cycle does not save
+  the run: the closing record goes out, and the record opens a new run.
+* A cycle in which the input holds a record is not idle, whether or not the record is
+  emitted (``out_ready`` low): the count restarts at 0 when the input is empty again.
+  The count goes on in cycles with ``out_ready`` low; the close stays offered until it
+  is emitted, unless a record is queued first, which rule 1 then emits instead.
+* HOLD counts records and ``idle_count`` cycles without them: neither affects the
+  other. A run that reached HOLD with no other input waiting goes on, and can then be
+  closed by RUN_IDLE.
+* Another input waiting, or the run's input disabled, closes an idle run at the first
+  free slot whatever ``idle_count`` is: RUN_IDLE only matters when no other input has a
+  record and the run's input is enabled.
+* The run's own tlast: a record that carries its source's tlast and goes out without
+  tlast (no other input waiting) is a record like any other: the idle cycles are counted
+  from the cycle after it.
+* A write to RUN_IDLE applies from the cycle after the write cycle, to the run in
+  progress too (the comparison is ``idle_count`` + 1 >= RUN_IDLE): lowering it below the
+  run's idle count closes the run at the next free slot.
+
+The idle close costs two beats per quiet period of RUN_IDLE cycles or more (the closing
+record, and the opening one of the run that follows): at the reset value, two beats in
+at least 257 cycles. The reset value is far below the monitor's 65,535-cycle EXTENSION
+period, so the EXTENSION records of a monitor whose core is stopped each come in a
+packet of their own.
 
 Flow control
 ============
@@ -243,7 +336,8 @@ Flow control
   drops.
 * ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tlast`` and ``m_axis_tid`` are registers
   of ``apron_axis_master``, stable while tvalid is high and tready low.
-* Records pass with their payload untouched; only SOURCE records are added.
+* Records pass with their payload untouched; SOURCE records are added, and a malformed
+  record's type field is rewritten to MALFORMED (see The MALFORMED record).
 
 Throughput and latency
 ----------------------
@@ -266,6 +360,8 @@ record taken in cycle *t*, no run open, slot free         SOURCE emitted *t* + 1
                                                           *t* + 2, on ``m_axis`` from *t* + 3
 closing SOURCE record                                     only after a run went on without
                                                           tlast; one beat
+run's input quiet, no other input queued, RUN_IDLE = R    closing SOURCE emitted R cycles
+                                                          after the run's last record
 malformed record taken in cycle *t*                       counter and sticky bit from *t* + 1,
                                                           IRQ_STATUS from *t* + 1, ``irq``
                                                           from *t* + 2
@@ -287,7 +383,7 @@ kind           the record is malformed when                     in_session after
 =============  ===============================================  =========================
 TYPE           *T* is 0 or 8 .. 15 (outside the monitor's       unchanged
                record table 1 .. 7; a funnel input never
-               carries SOURCE records)
+               carries SOURCE or MALFORMED records)
 FIRST          in_session is 0 and *T* is not 1 (START)         1, or 0 if *T* is 7 (END)
 END_NO_LAST    *T* is 7 (END) and its tlast is 0                0
 =============  ===============================================  =========================
@@ -298,11 +394,11 @@ type leaves it at 1. A session is thus the records from its first one to its END
 first record must be START, and a session that starts otherwise (an input enabled in
 the middle of a monitor's session, a lost START) is counted once, at its first record.
 
-A malformed record is still passed on. It adds one to the input's MALFORMED counter,
-sets the sticky bit of its kind and input (ERR_STICKY) and sets IRQ_STATUS.MALFORMED.
-A passed-on record of type 8 looks like a SOURCE record on ``m_axis``; the funnel does not
-mark it, so a consumer that meets one inside a run should read the input's MALFORMED
-count or ERR_STICKY before trusting the stream's framing.
+A malformed record is still passed on, as a MALFORMED record (TYPE rewritten to 15, every
+other bit and its tlast kept). It adds one to the input's PASSED counter like any record
+taken while enabled and one to its MALFORMED counter, sets the sticky bit of its kind and
+input (ERR_STICKY) and sets IRQ_STATUS.MALFORMED. The check judges the type as taken, not
+the rewritten one, and the session state moves as the table says.
 
 Disabled inputs
 ===============
@@ -327,7 +423,7 @@ clear, W1P write one for a pulse (reads 0). Bits not named read 0 and ignore wri
 offset           name          access  reset          fields
 ===============  ============  ======  =============  ===============================================
 0x000            ID            RO      0x4150464E     "APFN"
-0x004            VERSION       RO      0x00010000     1.0.0
+0x004            VERSION       RO      0x00010100     1.1.0
 0x008            PARAM         RO      parameters     the parameter word above
 0x010            CTRL          RW      all inputs     [7:0] ENABLE, bit *i* for input *i* (bits
                                        enabled        >= NUM_SOURCES read 0); [8] CLEAR_COUNTERS
@@ -336,6 +432,7 @@ offset           name          access  reset          fields
 0x018            STATUS        RO      --             [2:0] RUN_SOURCE; [3] RUN_OPEN;
                                                       [15:8] SESSION (in_session per input);
                                                       [23:16] QUEUED (queued per input)
+0x01C            RUN_IDLE      RW      0x00000100     [15:0] RUN_IDLE, cycles (0: never)
 0x020            IRQ_ENABLE    RW      0              [0] MALFORMED
 0x024            IRQ_STATUS    W1C     0              [0] MALFORMED: a malformed record was taken
 0x028            ERR_STICKY    W1C     0              [7:0] TYPE, [15:8] FIRST, [23:16] END_NO_LAST,
@@ -363,13 +460,14 @@ no software.
   handshake cycle) and stores [63:32]; a read of TIME_HI returns the stored half (zero
   after reset).
 * A register write takes effect at the end of the write cycle, in force from the first
-  cycle BVALID is high (CTRL.ENABLE, HOLD and the clears alike). WSTRB selects bytes:
-  ENABLE is byte 0, CLEAR_COUNTERS bit 8 is byte 1.
+  cycle BVALID is high (CTRL.ENABLE, HOLD, RUN_IDLE and the clears alike). WSTRB selects
+  bytes: ENABLE is byte 0, CLEAR_COUNTERS bit 8 is byte 1; HOLD and RUN_IDLE are bytes 0
+  and 1.
 
 Bus errors (SLVERR, ``resp`` = 2'b10), as in the monitor:
 
 * an unmapped address, read or write (including per-input registers of absent inputs and
-  0x00C, 0x01C, 0x02C): no side effect; read data zero;
+  0x00C, 0x02C): no side effect; read data zero;
 * a write to a read-only register (ID, VERSION, PARAM, STATUS, TIME_LO/_HI, counters):
   no side effect.
 
@@ -395,7 +493,8 @@ port                            dir    meaning
 ``enable``                      in     CTRL.ENABLE bit of this input
 ``counter_clear``               in     CTRL.CLEAR_COUNTERS pulse
 ``q_valid``                     out    level > 0 (*queued*)
-``q_data[W-1:0]``               out    oldest record (don't care when not q_valid)
+``q_data[W-1:0]``               out    oldest record as stored: TYPE 15 if it was
+                                       malformed (don't care when not q_valid)
 ``q_last``                      out    its tlast
 ``q_final``                     out    level = 1 and no FIFO write in this cycle
 ``q_pop``                       in     remove the oldest record; only with q_valid
@@ -409,7 +508,9 @@ port                            dir    meaning
 ``malformed_count[31:0]``       out    *reg*, MALFORMED
 ==============================  =====  =======================================================
 
-The FIFO write is ``s_axis_tvalid && s_axis_tready && enable``; the FIFO has no
+The FIFO write is ``s_axis_tvalid && s_axis_tready && enable``; its data is
+``s_axis_tdata`` with [3:0] replaced by 15 when ``err_type``, ``err_first`` or
+``err_end_no_last`` is 1 in the cycle, and ``s_axis_tlast``. The FIFO has no
 write-through (a record is queued from the cycle after it is taken). Storage is one
 ``apron_ram_1r1w`` of IN_DEPTH words of W + 1 bits ({tlast, record}); pointers wrap at
 IN_DEPTH; pointers and level reset, storage does not. A pop and a write in the same cycle
@@ -428,6 +529,7 @@ port                            dir    meaning
 ``q_pop[N-1:0]``                out    the head of that input is emitted in this cycle
 ``enable[N-1:0]``               in     CTRL.ENABLE
 ``hold[15:0]``                  in     HOLD
+``run_idle[15:0]``              in     RUN_IDLE
 ``ts_value[63:0]``              in     for the SOURCE record's TIME
 ``out_valid``                   out    a beat is offered (SOURCE or record)
 ``out_ready``                   in     the slice loads in this cycle; emission is
@@ -441,7 +543,7 @@ port                            dir    meaning
 
 ``out_valid``, ``out_data``, ``out_last`` and ``out_tid`` do not depend on ``out_ready``
 and may change between cycles while not taken (this is not an AXI4-Stream port; the
-slice behind it is). The internal ``run_count`` is not a port.
+slice behind it is). The internal ``run_count`` and ``idle_count`` are not ports.
 
 ``apron_funnel_timebase``
 -------------------------
@@ -467,6 +569,7 @@ port                                dir   meaning
 ``ctrl_enable[N-1:0]``              out   *reg*, CTRL.ENABLE
 ``ctrl_clear_counters``             out   CTRL.CLEAR_COUNTERS pulse (write cycle)
 ``hold[15:0]``                      out   *reg*, HOLD
+``run_idle[15:0]``                  out   *reg*, RUN_IDLE
 ``passed_counts[N*32-1:0]``         in    input *i* at [*i* x 32 +: 32]; likewise the next three
 ``discarded_counts[N*32-1:0]``      in
 ``stall_counts[N*32-1:0]``          in
@@ -491,10 +594,12 @@ Verification
 Tests are written from this document by someone other than the designer.
 
 * Unit tests: ``apron_funnel_input`` (tready rule, FIFO order and capacity at IN_DEPTH
-  2 and 32, q_final with and without a same-cycle write, the check table, disable
-  while queued, counters and their saturation by force); ``apron_funnel_arbiter`` against
-  a reference of the rule in Runs (random q_* stimulus consistent with a FIFO, random
-  out_ready, HOLD 0, 1 and larger, disables); ``apron_funnel_timebase``
+  2 and 32, q_final with and without a same-cycle write, the check table and the
+  MALFORMED rewrite of each kind, disable while queued, counters and their saturation by
+  force); ``apron_funnel_arbiter`` against a reference of the rule in Runs (random q_*
+  stimulus consistent with a FIFO, random out_ready, HOLD 0, 1 and larger, RUN_IDLE 0, 1,
+  small and changed during a run, a record arriving in the idle_reached cycle,
+  disables); ``apron_funnel_timebase``
   (reset value, step); ``apron_funnel_regs`` (every offset, SLVERR cases, strobes,
   W1C and W1P, clear-versus-event, snapshot).
 * Top-level tests at NUM_SOURCES 1, 4 and 8 and both widths: random record sequences per
@@ -504,17 +609,20 @@ Tests are written from this document by someone other than the designer.
   register. Invariants: every taken record of an enabled input appears exactly once, in
   order, with tid its input; every run opens with a SOURCE record whose SOURCE field
   equals tid and whose TIME is the emission cycle's ``ts_value``; tid is constant from an
-  opening SOURCE record to the next tlast; PASSED equals the records emitted plus those
-  queued.
+  opening SOURCE record to the next tlast; every type-8 beat is a SOURCE record of the
+  funnel (no input record of type 8 leaves as type 8); a malformed record leaves with
+  TYPE 15 and its other bits; PASSED equals the records emitted plus those queued; with
+  one active input, every run closes RUN_IDLE cycles after its last record.
 * A system test with several monitors (EXT_TIMEBASE = 1) on one funnel checks that every
   START record's cycle and delta chain is on the funnel's time axis.
 * Bound checkers: AXI4-Stream rules on ``m_axis`` (the slice's checker) and on each
   ``s_axis`` (no tready dependence on tvalid), ``q_pop`` only with ``q_valid``, at most
   one ``q_pop`` a cycle, FIFO level never above IN_DEPTH, ``out_valid`` only with a
-  queued input or an open run, tid constant within a run, ``ts_value`` + 1 each cycle out
-  of reset.
+  queued input or an open run, tid constant within a run, the idle close exactly at
+  *idle_reached*, ``ts_value`` + 1 each cycle out of reset.
 * Proofs (SymbiYosys, unbounded): the input unit's tready rule, FIFO level and order, check
-  table and counters (with their saturation, from any state); the arbiter with the output
-  slice against a model of the run rule (beat, tid, tlast and pop in every cycle), one
+  table, the MALFORMED rewrite and counters (with their saturation, from any state); the
+  arbiter with the output slice against a model of the run rule, idle close included
+  (beat, tid, tlast and pop in every cycle), one
   input served at a time, and per input no record lost, duplicated or reordered. Each
   property also runs as a bound checker.

@@ -128,6 +128,7 @@ module apron_funnel #(
 
   // ---------------------------------------------------------------- arbiter and run framer
   wire [`APRON_FUNNEL_HOLD_W-1:0] hold;
+  wire [`APRON_FUNNEL_IDLE_W-1:0] run_idle;
   wire                            out_valid;
   wire                            out_ready;
   wire [         TDATA_WIDTH-1:0] out_data;
@@ -149,6 +150,7 @@ module apron_funnel #(
       .q_pop     (q_pop),
       .enable    (ctrl_enable),
       .hold      (hold),
+      .run_idle  (run_idle),
       .ts_value  (ts_value),
       .out_valid (out_valid),
       .out_ready (out_ready),
@@ -242,6 +244,7 @@ module apron_funnel #(
       .ctrl_enable        (ctrl_enable),
       .ctrl_clear_counters(ctrl_clear_counters),
       .hold               (hold),
+      .run_idle           (run_idle),
       .passed_counts      (passed_counts),
       .discarded_counts   (discarded_counts),
       .stall_counts       (stall_counts),

@@ -1,5 +1,6 @@
 // Trace funnel arbiter and run framer: round-robin choice of the input, opening and closing
-// SOURCE records, the end-of-run decision at the emission of each record, tlast and tid.
+// SOURCE records, the end-of-run decision at the emission of each record, the idle close of a
+// quiet run, tlast and tid.
 `include "apron_defs.vh"
 `include "apron_funnel_defs.vh"
 
@@ -16,6 +17,7 @@ module apron_funnel_arbiter #(
     output wire [            NUM_SOURCES-1:0] q_pop,
     input  wire [            NUM_SOURCES-1:0] enable,
     input  wire [   `APRON_FUNNEL_HOLD_W-1:0] hold,
+    input  wire [   `APRON_FUNNEL_IDLE_W-1:0] run_idle,
     input  wire [                       63:0] ts_value,
     output wire                               out_valid,
     input  wire                               out_ready,
@@ -33,6 +35,10 @@ module apron_funnel_arbiter #(
   localparam [HOLD_W-1:0] COUNT_ZERO = {HOLD_W{1'b0}};
   localparam [HOLD_W-1:0] COUNT_MAX = {HOLD_W{1'b1}};
   localparam [HOLD_W:0] COUNT_WIDE_ONE = {{HOLD_W{1'b0}}, 1'b1};
+  localparam integer IDLE_W = `APRON_FUNNEL_IDLE_W;
+  localparam [IDLE_W-1:0] IDLE_ZERO = {IDLE_W{1'b0}};
+  localparam [IDLE_W-1:0] IDLE_MAX = {IDLE_W{1'b1}};
+  localparam [IDLE_W:0] IDLE_WIDE_ONE = {{IDLE_W{1'b0}}, 1'b1};
 
   // Beat kinds offered to the output slice
   localparam [1:0] BEAT_NONE = 2'd0;
@@ -47,6 +53,9 @@ module apron_funnel_arbiter #(
   reg     [      TID_W-1:0] run_source_next;
   reg     [     HOLD_W-1:0] run_count_reg;
   reg     [     HOLD_W-1:0] run_count_next;
+  // Consecutive cycles so far in which the open run had no record queued
+  reg     [     IDLE_W-1:0] idle_count_reg;
+  reg     [     IDLE_W-1:0] idle_count_next;
 
   // ---------------------------------------------------------------- the run's input
   reg                       cur_valid;
@@ -104,10 +113,18 @@ module apron_funnel_arbiter #(
   wire [HOLD_W:0] count_after;
   wire            hold_reached;
   wire            run_end;
+  wire            idle;
+  wire [IDLE_W:0] idle_after;
+  wire            idle_reached;
   reg  [     1:0] beat_kind;
 
   assign count_after = {1'b0, run_count_reg} + COUNT_WIDE_ONE;
   assign hold_reached = (hold != COUNT_ZERO) && (count_after >= {1'b0, hold});
+  // A quiet run is closed after RUN_IDLE cycles so that a lone source's records still come
+  // framed by tlast; the idle cycles are judged from the FIFO level alone, like queued.
+  assign idle = run_open_reg && !cur_valid;
+  assign idle_after = {1'b0, idle_count_reg} + IDLE_WIDE_ONE;
+  assign idle_reached = idle && (run_idle != IDLE_ZERO) && (idle_after >= {1'b0, run_idle});
   // Decided at the emission of the record itself: a disabled input that runs dry is never
   // waited for, and otherwise a run yields only to an input that has a record waiting.
   assign run_end = (cur_final && !cur_enabled)
@@ -118,7 +135,7 @@ module apron_funnel_arbiter #(
     if (run_open_reg) begin
       if (cur_valid) begin
         beat_kind = BEAT_RECORD;
-      end else if (others_queued || !cur_enabled) begin
+      end else if (others_queued || !cur_enabled || idle_reached) begin
         beat_kind = BEAT_CLOSE;
       end
     end else if (any_queued) begin
@@ -180,6 +197,12 @@ module apron_funnel_arbiter #(
         end
       endcase
     end
+    // The idle count runs whatever out_ready: it measures the input's silence, not the
+    // output's.
+    idle_count_next = IDLE_ZERO;
+    if (idle && !emit) begin
+      idle_count_next = (idle_count_reg == IDLE_MAX) ? IDLE_MAX : idle_after[IDLE_W-1:0];
+    end
   end
 
   assign run_open   = run_open_reg;
@@ -190,10 +213,12 @@ module apron_funnel_arbiter #(
       run_open_reg   <= 1'b0;
       run_source_reg <= SOURCE_RESET;
       run_count_reg  <= COUNT_ZERO;
+      idle_count_reg <= IDLE_ZERO;
     end else begin
       run_open_reg   <= run_open_next;
       run_source_reg <= run_source_next;
       run_count_reg  <= run_count_next;
+      idle_count_reg <= idle_count_next;
     end
   end
 

@@ -1,5 +1,6 @@
 // Trace funnel input: tready from the registered level, an IN_DEPTH-record FIFO over
-// apron_ram_1r1w, the enable gate, the record-sequence check and the per-input counters.
+// apron_ram_1r1w, the enable gate, the record-sequence check with the MALFORMED rewrite and
+// the per-input counters.
 `include "apron_defs.vh"
 `include "apron_funnel_defs.vh"
 
@@ -55,6 +56,7 @@ module apron_funnel_input #(
   wire              push;
   wire              pop;
   wire [WORD_W-1:0] ram_rd_data;
+  wire [WORD_W-1:0] ram_wr_data;
 
   // Room comes from the level register alone, so the output's tready never reaches a
   // monitor's stream through the funnel. In a reset cycle tready is low: a record taken then
@@ -96,7 +98,7 @@ module apron_funnel_input #(
       .rst_n  (rst_n),
       .wr_en  (push),
       .wr_addr(wr_ptr_reg),
-      .wr_data({s_axis_tlast, s_axis_tdata}),
+      .wr_data(ram_wr_data),
       .rd_addr(rd_ptr_reg),
       .rd_data(ram_rd_data)
   );
@@ -147,6 +149,20 @@ module apron_funnel_input #(
   assign discard = taken && !enable;
   assign stall = s_axis_tvalid && !s_axis_tready;
   assign malformed = err_type || err_first || err_end_no_last;
+
+  // ---------------------------------------------------------------- MALFORMED rewrite
+  // A malformed record leaves with a type only the funnel writes, so no input can forge a
+  // SOURCE record or pass a type outside the table; the rest of the record is kept.
+  reg [TDATA_WIDTH-1:0] stored_record;
+
+  always @* begin
+    stored_record = s_axis_tdata;
+    if (malformed) begin
+      stored_record[`APRON_HDR_TYPE_LSB+:`APRON_FUNNEL_TYPE_W] = `APRON_FUNNEL_REC_MALFORMED;
+    end
+  end
+
+  assign ram_wr_data = {s_axis_tlast, stored_record};
 
   // An event in the cycle of the clear is kept: the counter restarts from zero and counts it.
   always @* begin

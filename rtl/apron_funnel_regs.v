@@ -1,4 +1,4 @@
-// Trace funnel register map: CTRL enable mask and counter clear, HOLD, status, interrupt,
+// Trace funnel register map: CTRL enable mask and counter clear, HOLD, RUN_IDLE, status, interrupt,
 // error sticky bits, the shared time with its snapshot, per-input counters and SLVERR decode.
 `include "apron_defs.vh"
 `include "apron_funnel_defs.vh"
@@ -27,6 +27,7 @@ module apron_funnel_regs #(
     output wire [                      NUM_SOURCES-1:0] ctrl_enable,
     output wire                                         ctrl_clear_counters,
     output wire [             `APRON_FUNNEL_HOLD_W-1:0] hold,
+    output wire [             `APRON_FUNNEL_IDLE_W-1:0] run_idle,
     input  wire [NUM_SOURCES*`APRON_FUNNEL_COUNT_W-1:0] passed_counts,
     input  wire [NUM_SOURCES*`APRON_FUNNEL_COUNT_W-1:0] discarded_counts,
     input  wire [NUM_SOURCES*`APRON_FUNNEL_COUNT_W-1:0] stall_counts,
@@ -50,6 +51,8 @@ module apron_funnel_regs #(
   localparam integer ALL_ONES = (1 << NUM_SOURCES) - 1;
   localparam [NUM_SOURCES-1:0] ENABLE_RESET = ALL_ONES[NUM_SOURCES-1:0];
   localparam [HOLD_W-1:0] HOLD_RESET = `APRON_FUNNEL_HOLD_RESET;
+  localparam integer IDLE_W = `APRON_FUNNEL_IDLE_W;
+  localparam [IDLE_W-1:0] RUN_IDLE_RESET = `APRON_FUNNEL_RUN_IDLE_RESET;
   localparam [`APRON_ADDR_W-1:0] INPUT_BASE = `APRON_FUNNEL_REG_INPUT_BASE;
   // The per-input block spans 16 bytes per input from INPUT_BASE.
   localparam integer INPUT_SPAN = NUM_SOURCES << STRIDE_LOG2;
@@ -68,6 +71,8 @@ module apron_funnel_regs #(
   reg  [NUM_SOURCES-1:0] enable_next;
   reg  [     HOLD_W-1:0] hold_reg;
   reg  [     HOLD_W-1:0] hold_next;
+  reg  [     IDLE_W-1:0] run_idle_reg;
+  reg  [     IDLE_W-1:0] run_idle_next;
   reg                    irq_enable_reg;
   reg                    irq_enable_next;
   reg                    irq_status_reg;
@@ -84,7 +89,7 @@ module apron_funnel_regs #(
   wire                   irq_next;
 
   // ---------------------------------------------------------------- write decode
-  // CTRL, HOLD, IRQ_ENABLE and the two W1C registers take a write; every other address,
+  // CTRL, HOLD, RUN_IDLE, IRQ_ENABLE and the two W1C registers take a write; every other address,
   // mapped read-only or unmapped, answers SLVERR with no side effect.
   reg                    wr_allowed;
 
@@ -92,6 +97,7 @@ module apron_funnel_regs #(
     case (wr_word_addr)
       `APRON_FUNNEL_REG_CTRL:       wr_allowed = 1'b1;
       `APRON_FUNNEL_REG_HOLD:       wr_allowed = 1'b1;
+      `APRON_FUNNEL_REG_RUN_IDLE:   wr_allowed = 1'b1;
       `APRON_FUNNEL_REG_IRQ_ENABLE: wr_allowed = 1'b1;
       `APRON_FUNNEL_REG_IRQ_STATUS: wr_allowed = 1'b1;
       `APRON_FUNNEL_REG_ERR_STICKY: wr_allowed = 1'b1;
@@ -109,6 +115,7 @@ module apron_funnel_regs #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire        wr_ctrl;
   wire        wr_hold;
+  wire        wr_run_idle;
   wire        wr_irq_enable;
   wire        wr_irq_status;
   wire        wr_sticky;
@@ -120,6 +127,7 @@ module apron_funnel_regs #(
   assign wr_bits = reg_wr_data & byte_mask;
   assign wr_ctrl = wr_ok && (wr_word_addr == `APRON_FUNNEL_REG_CTRL);
   assign wr_hold = wr_ok && (wr_word_addr == `APRON_FUNNEL_REG_HOLD);
+  assign wr_run_idle = wr_ok && (wr_word_addr == `APRON_FUNNEL_REG_RUN_IDLE);
   assign wr_irq_enable = wr_ok && (wr_word_addr == `APRON_FUNNEL_REG_IRQ_ENABLE);
   assign wr_irq_status = wr_ok && (wr_word_addr == `APRON_FUNNEL_REG_IRQ_STATUS);
   assign wr_sticky = wr_ok && (wr_word_addr == `APRON_FUNNEL_REG_ERR_STICKY);
@@ -146,6 +154,7 @@ module apron_funnel_regs #(
   always @* begin
     enable_next = enable_reg;
     hold_next = hold_reg;
+    run_idle_next = run_idle_reg;
     irq_enable_next = irq_enable_reg;
     if (wr_ctrl) begin
       enable_next = (enable_reg & ~byte_mask[NUM_SOURCES-1:0])
@@ -154,6 +163,10 @@ module apron_funnel_regs #(
     if (wr_hold) begin
       hold_next = (hold_reg & ~byte_mask[HOLD_W-1:0])
                 | (reg_wr_data[HOLD_W-1:0] & byte_mask[HOLD_W-1:0]);
+    end
+    if (wr_run_idle) begin
+      run_idle_next = (run_idle_reg & ~byte_mask[IDLE_W-1:0])
+                    | (reg_wr_data[IDLE_W-1:0] & byte_mask[IDLE_W-1:0]);
     end
     if (wr_irq_enable && reg_wr_strb[0]) begin
       irq_enable_next = reg_wr_data[`APRON_FUNNEL_IRQ_MALFORMED];
@@ -172,6 +185,7 @@ module apron_funnel_regs #(
   assign irq = irq_reg;
   assign ctrl_enable = enable_reg;
   assign hold = hold_reg;
+  assign run_idle = run_idle_reg;
 
   // ---------------------------------------------------------------- time snapshot
   // Reading TIME_LO stores the live high half, so a following read of TIME_HI returns the
@@ -269,6 +283,7 @@ module apron_funnel_regs #(
       `APRON_FUNNEL_REG_CTRL:       reg_rd_data = {24'd0, enable_word};
       `APRON_FUNNEL_REG_HOLD:       reg_rd_data = {{(32 - HOLD_W) {1'b0}}, hold_reg};
       `APRON_FUNNEL_REG_STATUS:     reg_rd_data = status_word;
+      `APRON_FUNNEL_REG_RUN_IDLE:   reg_rd_data = {{(32 - IDLE_W) {1'b0}}, run_idle_reg};
       `APRON_FUNNEL_REG_IRQ_ENABLE: reg_rd_data = {31'd0, irq_enable_reg};
       `APRON_FUNNEL_REG_IRQ_STATUS: reg_rd_data = {31'd0, irq_status_reg};
       `APRON_FUNNEL_REG_ERR_STICKY: reg_rd_data = sticky_word;
@@ -291,6 +306,7 @@ module apron_funnel_regs #(
     if (!rst_n) begin
       enable_reg       <= ENABLE_RESET;
       hold_reg         <= HOLD_RESET;
+      run_idle_reg     <= RUN_IDLE_RESET;
       irq_enable_reg   <= 1'b0;
       irq_status_reg   <= 1'b0;
       sticky_type_reg  <= {NUM_SOURCES{1'b0}};
@@ -301,6 +317,7 @@ module apron_funnel_regs #(
     end else begin
       enable_reg       <= enable_next;
       hold_reg         <= hold_next;
+      run_idle_reg     <= run_idle_next;
       irq_enable_reg   <= irq_enable_next;
       irq_status_reg   <= irq_status_next;
       sticky_type_reg  <= sticky_type_next;

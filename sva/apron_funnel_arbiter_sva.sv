@@ -1,6 +1,7 @@
 // Bound checker for apron_funnel_arbiter: pops only at the emission of their record, one at
 // a time, from the run's input; runs open with a SOURCE record and end with tlast; tid
-// constant within a run; a disabled input never waited for; the round-robin choice.
+// constant within a run; a disabled input never waited for; the idle close after RUN_IDLE
+// quiet cycles; the round-robin choice.
 module apron_funnel_arbiter_sva #(
     parameter integer NUM_SOURCES = 4,
     parameter integer TDATA_WIDTH = 128
@@ -14,6 +15,7 @@ module apron_funnel_arbiter_sva #(
     input wire [            NUM_SOURCES-1:0] q_pop,
     input wire [            NUM_SOURCES-1:0] enable,
     input wire [                       15:0] hold,
+    input wire [                       15:0] run_idle,
     input wire [                       63:0] ts_value,
     input wire                               out_valid,
     input wire                               out_ready,
@@ -144,9 +146,25 @@ module apron_funnel_arbiter_sva #(
       (!run_enabled || others) |-> out_valid)
   else $error("funnel_arbiter: an open run waits on an empty input while it must close");
 
+  // Quiet cycles of the open run, counted as the specification's idle_count: a cycle with
+  // the run open and its input empty adds one unless a beat is emitted, any other resets.
+  logic [15:0] quiet;
+  wire idle = run_open && !run_queued;
+  wire idle_reached = idle && run_idle != 16'd0 && (17'(quiet) + 17'd1) >= 17'(run_idle);
+
+  always @(posedge clk) begin
+    if (!rst_n) quiet <= 16'd0;
+    else if (idle && !emit) quiet <= (quiet == 16'hFFFF) ? quiet : quiet + 16'd1;
+    else quiet <= 16'd0;
+  end
+
+  a_idle_closes :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_reached |-> out_valid)
+  else $error("funnel_arbiter: the run stays open after %0d quiet cycles", quiet + 16'd1);
+
   a_no_close_early :
   assert property (@(posedge clk) disable iff (!rst_n) run_open && !run_queued &&
-      run_enabled && !others |-> !out_valid)
+      run_enabled && !others && !idle_reached |-> !out_valid)
   else $error("funnel_arbiter: a run closed while nothing else waits");
 
   // round-robin: the winner is the first queued input after the last run's source
@@ -181,6 +199,9 @@ module apron_funnel_arbiter_sva #(
 
   c_closing :
   cover property (@(posedge clk) disable iff (!rst_n) emit && run_open && !run_queued);
+  c_idle_close :
+  cover property (@(posedge clk) disable iff (!rst_n) emit && idle_reached && !others &&
+      run_enabled);
   c_hold_end :
   cover property (@(posedge clk) disable iff (!rst_n) emit && run_open && run_queued &&
       out_last && !run_tlast && !run_final);

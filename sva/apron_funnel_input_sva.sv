@@ -1,6 +1,6 @@
 // Bound checker for apron_funnel_input: the s_axis handshake, the tready rule (0 in reset),
-// FIFO order and capacity against a shadow queue, q_final, the enable gate, the check and
-// the counters.
+// FIFO order and capacity against a shadow queue, q_final, the enable gate, the check with the
+// MALFORMED rewrite of the stored type, and the counters.
 module apron_funnel_input_sva #(
     parameter integer TDATA_WIDTH = 128,
     parameter integer IN_DEPTH    = 4
@@ -31,6 +31,10 @@ module apron_funnel_input_sva #(
   wire write = s_axis_tvalid && s_axis_tready && enable;
   wire discard = s_axis_tvalid && s_axis_tready && !enable;
   wire any_err = err_type || err_first || err_end_no_last;
+  localparam [3:0] RecMalformed = 4'd15;
+  // the record as the FIFO must store it: a malformed one with TYPE 15, the rest as taken
+  wire [TDATA_WIDTH-1:0] expected_stored = any_err ?
+      {s_axis_tdata[TDATA_WIDTH-1:4], RecMalformed} : s_axis_tdata;
 
   // AXI4-Stream rules of the source: tvalid held until the handshake, payload stable.
   a_s_tvalid_held :
@@ -125,7 +129,7 @@ module apron_funnel_input_sva #(
       assert (malformed_count == exp_malformed)
       else $error("funnel_input: MALFORMED %0d expected %0d", malformed_count, exp_malformed);
       if (q_pop && shadow.size() > 0) void'(shadow.pop_front());
-      if (write) shadow.push_back({s_axis_tlast, s_axis_tdata});
+      if (write) shadow.push_back({s_axis_tlast, expected_stored});
       exp_passed <= count_next(passed_count, write, counter_clear);
       exp_discarded <= count_next(discarded_count, discard, counter_clear);
       exp_stalled <= count_next(stall_count, s_axis_tvalid && !s_axis_tready, counter_clear);
@@ -133,6 +137,14 @@ module apron_funnel_input_sva #(
     end
   end
 
+  // the head never carries a type outside the table but MALFORMED, nor a SOURCE record
+  a_head_type :
+  assert property (@(posedge clk) disable iff (!rst_n) q_valid |->
+      (q_data[3:0] >= 4'd1 && q_data[3:0] <= 4'd7) || q_data[3:0] == RecMalformed)
+  else $error("funnel_input: head record of type %0d", q_data[3:0]);
+
+  c_malformed_stored :
+  cover property (@(posedge clk) disable iff (!rst_n) q_valid && q_data[3:0] == RecMalformed);
   c_full_and_pop :
   cover property (@(posedge clk) disable iff (!rst_n) !s_axis_tready && q_pop);
 

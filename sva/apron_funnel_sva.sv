@@ -23,6 +23,7 @@ module apron_funnel_sva #(
   localparam integer N = NUM_SOURCES;
   localparam integer W = TDATA_WIDTH;
   localparam [3:0] RecSource = 4'd8;
+  localparam [3:0] RecMalformed = 4'd15;
   // Records taken and not yet matched, per input. A disabled input discards without bound
   // while its queued records wait for the output, so the window is only a memory bound: a
   // record still queued behind this many later takes would be reported as unknown.
@@ -82,8 +83,15 @@ module apron_funnel_sva #(
   logic [63:0] last_ts;
   wire source_beat = m_axis_tdata[3:0] == RecSource;
 
+  // A record out is a taken one with its type kept or rewritten to MALFORMED.
+  function automatic bit same_record(logic [W-1:0] taken_data, logic [W-1:0] out_data);
+    return taken_data[W-1:4] == out_data[W-1:4] &&
+        (taken_data[3:0] == out_data[3:0] || out_data[3:0] == RecMalformed);
+  endfunction
+
   function automatic int find_taken(int input_index, logic [W-1:0] data);
-    for (int k = 0; k < taken[input_index].size(); k++) if (taken[input_index][k] == data) return k;
+    for (int k = 0; k < taken[input_index].size(); k++)
+    if (same_record(taken[input_index][k], data)) return k;
     return -1;
   endfunction
 
@@ -119,9 +127,9 @@ module apron_funnel_sva #(
           assert (m_axis_tid == run_tid)
           else $error("funnel: tid %0d within the run of %0d", m_axis_tid, run_tid);
           // a record is the oldest taken on its input not yet out (the ones skipped were
-          // discarded by a disabled input); a SOURCE-typed beat that is no taken record (a
-          // malformed input record of type 8 is passed on) is the run's closing record
-          if (source_beat && find_taken(int'(m_axis_tid), m_axis_tdata) < 0) begin
+          // discarded by a disabled input); a SOURCE-typed beat inside a run is always the
+          // run's closing record (an input record of type 8 leaves as MALFORMED)
+          if (source_beat) begin
             a_closing_source :
             assert (m_axis_tdata[8] && m_axis_tlast && m_axis_tdata[6:4] == run_tid)
             else $error("funnel: a SOURCE record inside a run that is not its closing one");
