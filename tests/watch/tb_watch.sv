@@ -1371,6 +1371,117 @@ module tb_watch;
     wr(AddrIrqStatus, 3);
   endtask
 
+  // ---- sync cycles (doc/watch.rst, "Sync cycles"): after a completion the tap hid, after an
+  // underrun, with entries held and in the paused mode, a pipe_empty cycle puts the queue right
+  // again: RETIRE_PC and DMEM_WRITE match the instructions issued from it on
+  task automatic dir_sync();
+    longint c;
+    int m = INFLIGHT_MAX;
+    longint pu = PcBase + 'h9100;
+    dir_reset();
+    cfg_cmp(0, SrcRetire, ModeMaskedEq, 0, pu, XMask);
+    cfg_slot(0, 0, 0, 1, 0, 0, 0);
+    if (NUM_CMP >= 2) begin
+      cfg_cmp(1, SrcDmemWrite, ModeMaskedEq, 0, pu, XMask);
+      cfg_slot(1, 0, 0, 0, 0, 0, 0);
+      enables(3, 3);
+    end else enables(1, 1);
+    wr(AddrSticky, 3);
+    tick();  // a pipe_empty idle cycle: synced, nothing in flight
+    dp_pipe_empty_idle = 0;
+    dp_pipe_empty = 0;
+    c = cyc;
+    // a completion the tap hid: A and T issue, the core completes A unseen, then T, whose
+    // completion retires A's pc; T's entry is left over, so a store now has T's pc
+    dp_decode_fire = 1;
+    dp_decode_pc = PcBase + 'h9000;
+    tick();
+    dp_decode_fire = 1;
+    dp_decode_pc   = PcBase + 'h9004;
+    tick();
+    tick();
+    dp_exec_fire = 1;
+    tick();
+    dp_dmem_valid = 1;
+    dp_dmem_write = 1;
+    tick();
+    // the sync cycle drops T's entry; U issues into it, stores and retires with its own pc
+    dp_pipe_empty  = 1;
+    dp_decode_fire = 1;
+    dp_decode_pc   = pu;
+    tick();
+    tick();  // its capture cycle: the state is read from the next one
+    rd_expect(AddrStatus, 32'h0000_0101,
+              "STATUS after a sync cycle with an issue: SYNCED, 1 in flight");
+    dp_dmem_valid  = 1;
+    dp_dmem_write  = 1;
+    exp_pulse[cyc] = 8'h2;
+    tick();
+    dp_exec_fire   = 1;
+    exp_pulse[cyc] = 8'h1;
+    tick();
+    // entries held, then a sync cycle with a completion alone: an underrun, the entries
+    // dropped; U then issues and retires with its own pc
+    dp_decode_fire = 1;
+    dp_decode_pc   = PcBase + 'h9200;
+    tick();
+    dp_decode_fire = 1;
+    dp_decode_pc   = PcBase + 'h9204;
+    tick();
+    dp_pipe_empty = 1;
+    dp_exec_fire  = 1;
+    tick();
+    tick();
+    // (with INFLIGHT_MAX 1 the second issues above overflowed too)
+    rd_expect(AddrSticky, (m < 2) ? 32'h3 : 32'h2,
+              "STICKY.UNDERRUN by a completion alone in a sync cycle");
+    rd_expect(AddrStatus, 32'h0000_0001, "STATUS after a sync cycle with an underrun: 0 in flight");
+    dp_decode_fire = 1;
+    dp_decode_pc   = pu;
+    tick();
+    dp_exec_fire   = 1;
+    exp_pulse[cyc] = 8'h1;
+    tick();
+    // a sync cycle with an issue and its completion (row "yes yes") while an entry is held
+    dp_decode_fire = 1;
+    dp_decode_pc   = PcBase + 'h9300;
+    tick();
+    dp_pipe_empty  = 1;
+    dp_decode_fire = 1;
+    dp_decode_pc   = pu;
+    dp_exec_fire   = 1;
+    exp_pulse[cyc] = 8'h1;
+    tick();
+    // the paused mode ended by a sync cycle: M + 1 issues overflow the queue, the sync
+    // cycle's issue is stored and its completion retires it
+    for (int k = 0; k <= m; k++) begin
+      dp_decode_fire = 1;
+      dp_decode_pc   = PcBase + 'h9400 + 4 * k;
+      tick();
+    end
+    tick();
+    rd_expect(AddrStatus, 32'h3 | (32'(m + 1) << 8), "STATUS: paused after the overflowing issue");
+    dp_pipe_empty  = 1;
+    dp_decode_fire = 1;
+    dp_decode_pc   = pu;
+    tick();
+    tick();  // its capture cycle: the state is read from the next one
+    rd_expect(AddrStatus, 32'h0000_0101, "STATUS: the sync cycle ended the paused mode");
+    dp_dmem_valid  = 1;
+    dp_dmem_write  = 1;
+    exp_pulse[cyc] = 8'h2;
+    tick();
+    dp_exec_fire   = 1;
+    exp_pulse[cyc] = 8'h1;
+    tick();
+    dp_pipe_empty_idle = 1;
+    check_pulses(c, cyc - 1, 8'h1,
+                 "sync cycles after a hidden completion, an underrun, in the paused mode");
+    rd_expect(AddrSticky, 32'h3, "STICKY: OVERFLOW and UNDERRUN");
+    wr(AddrSticky, 3);
+    wr(AddrIrqStatus, 3);
+  endtask
+
   // ---- first-hit capture with slots firing together, a capture clear racing a hit, the pc
   // of a hit whose head is unknown, irq status cleared in the cycle of a hit
   task automatic dir_capture();
@@ -1654,6 +1765,7 @@ module tb_watch;
         dir_sequences();
         dir_counts();
         dir_queue();
+        dir_sync();
         dir_capture();
         dir_bus();
       end

@@ -178,7 +178,7 @@ static uint32_t read_value(int reg, int i, uint64_t now, uint32_t *care)
     *care = 0xFFFFFFFFu;
     switch (reg) {
     case R_ID: return 0x41505457u;
-    case R_VERSION: return 0x00010000u;
+    case R_VERSION: return 0x00010100u;
     case R_PARAM: return param_word();
     case R_CTRL: return 0;
     case R_CMP_ENABLE: return w.cmp_enable;
@@ -280,6 +280,12 @@ void wref_step(int rst_n, const tap_pins_t *pins, const wref_bus_t *bus, wref_bu
         uint64_t st[WREF_MAX_INFLIGHT + 1];
         int      paused = w.paused;
         memcpy(st, w.stored, sizeof st);
+        /* a sync cycle starts from the empty state, whatever the queue held */
+        if (c.pipe_empty) {
+            nin = 0;
+            ns = 0;
+            paused = 0;
+        }
         if (follow) {
             if (c.decode_fire) {
                 if (!paused && nin == (unsigned)w.p.inflight_max && !c.exec_fire) {

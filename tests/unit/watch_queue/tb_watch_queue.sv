@@ -1,6 +1,7 @@
-// Unit test of apron_watch_queue against a reference of doc/watch.rst, "The retire-PC queue":
-// sync, same-cycle issue and completion, overflow and drain, kill, underrun, reset in
-// operation; directed sequences, then random traffic on a fixed seed, random initial state.
+// Unit test of apron_watch_queue against a reference of doc/watch.rst, "The retire-PC queue"
+// and "Sync cycles": the first sync, every sync cycle with entries held, in the paused mode
+// and after an underrun or a hidden completion, same-cycle issue and completion, overflow and
+// drain, kill, underrun, reset in operation; directed, then random on a fixed seed.
 module tb_watch_queue;
   parameter int XLEN = 32;
   parameter int INFLIGHT_MAX = 4;
@@ -57,6 +58,10 @@ module tb_watch_queue;
   int n_paused_cycles = 0, n_drain = 0, n_resets = 0, n_full = 0;
   // the saturated count: issue and completion together at 255, a drain from 255 to zero
   int n_same_at_max = 0, n_drain_from_max = 0;
+  // sync cycles with entries held, per row of the sync-cycle table (issue, completion), and
+  // sync cycles that end the paused mode
+  int n_sync_row[4] = '{0, 0, 0, 0};
+  int n_sync_unpause = 0;
   bit ref_reached_max = 1'b0;
 
   function automatic void ref_reset();
@@ -77,6 +82,12 @@ module tb_watch_queue;
     n = ref_inflight;
     p = ref_paused;
     st = ref_stored;
+    // a sync cycle starts from the empty state, whatever the queue held
+    if (cap_pipe_empty) begin
+      n = 0;
+      p = 1'b0;
+      st.delete();
+    end
     e_head_valid = 1'b0;
     e_head_pc = '0;
     e_retire = 1'b0;
@@ -105,7 +116,8 @@ module tb_watch_queue;
     else if (cap_exec_fire && !cap_decode_fire && n > 0) n--;
     if (n == 0) p = 1'b0;
     if (commit) begin
-      if (ref_paused && !p) n_drain++;
+      if (ref_paused && cap_pipe_empty) n_sync_unpause++;
+      else if (ref_paused && !p) n_drain++;
       if (n == 255) ref_reached_max = 1'b1;
       if (ref_paused && !p && ref_reached_max) n_drain_from_max++;
       if (!p) ref_reached_max = 1'b0;
@@ -154,6 +166,7 @@ module tb_watch_queue;
     cap_pipe_empty = empty;
     #1;
     if (!reset) begin
+      int start_inflight;
       ref_eval(1'b0);
       if (head_valid !== e_head_valid)
         fail($sformatf("head_valid %b, expected %b", head_valid, e_head_valid));
@@ -168,10 +181,13 @@ module tb_watch_queue;
       if (e_retire) n_retire++;
       if (e_overflow) n_overflow++;
       if (e_underrun) n_underrun++;
-      if (complete && kill && ref_inflight + int'(issue) > 0) n_kill++;
-      if (complete && !e_head_valid && (ref_synced || empty) && ref_inflight + int'(issue) > 0)
+      // the in-flight count this cycle starts from (empty in a sync cycle)
+      start_inflight = empty ? 0 : ref_inflight;
+      if (complete && kill && start_inflight + int'(issue) > 0) n_kill++;
+      if (complete && !e_head_valid && (ref_synced || empty) && start_inflight + int'(issue) > 0)
         n_unknown++;
-      if (issue && complete && ref_inflight == 0 && (ref_synced || empty)) n_same_cycle++;
+      if (issue && complete && start_inflight == 0 && (ref_synced || empty)) n_same_cycle++;
+      if (empty && ref_synced && ref_inflight > 0) n_sync_row[{issue, complete}]++;
       if (ref_paused) n_paused_cycles++;
       if (ref_inflight == INFLIGHT_MAX && !ref_paused) n_full++;
       if (issue && complete && ref_inflight == 255 && ref_synced) n_same_at_max++;
@@ -232,9 +248,30 @@ module tb_watch_queue;
     cycle(1'b0, 1'b1, 1'b0, 1'b0);
     cycle(1'b0, 1'b1, 1'b1, 1'b0);
     cycle(1'b1, 1'b1, 1'b0, 1'b0);
-    // pipe_empty later does not resync anything
+    // ---- sync cycles with entries held: each row of the sync-cycle table drops them
+    for (int row = 0; row < 4; row++) begin
+      for (int k = 0; k < INFLIGHT_MAX; k++) cycle(1'b1, 1'b0, 1'b0, 1'b0);
+      cycle(1'(row >> 1), 1'(row & 1), 1'b0, 1'b1);
+      // the next completions retire the PCs issued from the sync cycle on
+      fill_and_drain(2, 32'h0000_0000);
+      while (ref_inflight > 0) cycle(1'b0, 1'b1, 1'b0, 1'b0);
+    end
+    // a sync cycle in the paused mode ends it; its issue is stored
+    for (int k = 0; k < INFLIGHT_MAX + 2; k++) cycle(1'b1, 1'b0, 1'b0, 1'b0);
     cycle(1'b1, 1'b0, 1'b0, 1'b1);
-    cycle(1'b0, 1'b1, 1'b0, 1'b1);
+    cycle(1'b0, 1'b1, 1'b0, 1'b0);
+    // after an underrun (a completion the queue saw with nothing in flight) and after a
+    // completion the tap hid (an entry left over): the next sync cycle puts the PCs right
+    cycle(1'b1, 1'b0, 1'b0, 1'b0);
+    cycle(1'b0, 1'b1, 1'b0, 1'b0);
+    cycle(1'b0, 1'b1, 1'b0, 1'b0);
+    cycle(1'b1, 1'b0, 1'b0, 1'b0);
+    cycle(1'b1, 1'b0, 1'b0, 1'b1);
+    cycle(1'b0, 1'b1, 1'b0, 1'b0);
+    for (int k = 0; k < 3; k++) cycle(1'b1, 1'b0, 1'b0, 1'b0);
+    cycle(1'b0, 1'b1, 1'b0, 1'b0);
+    cycle(1'b1, 1'b1, 1'b0, 1'b1);
+    fill_and_drain(2, 32'h0000_0000);
     // ---- reset in operation with instructions in flight, then not synced again
     for (int k = 0; k < INFLIGHT_MAX; k++) cycle(1'b1, 1'b0, 1'b0, 1'b0);
     cycle(1'b1, 1'b0, 1'b0, 1'b0, 1'b1);
@@ -272,9 +309,13 @@ module tb_watch_queue;
         "tb_watch_queue XLEN %0d INFLIGHT_MAX %0d: %0d cycles, %0d retires, %0d overflows, %0d underruns, %0d kills, %0d unknown, %0d same-cycle, %0d paused cycles, %0d drains, %0d full, %0d resets, %0d same-cycle at 255, %0d drains from 255",
         XLEN, INFLIGHT_MAX, cycles, n_retire, n_overflow, n_underrun, n_kill, n_unknown,
         n_same_cycle, n_paused_cycles, n_drain, n_full, n_resets, n_same_at_max, n_drain_from_max);
+    $display(
+        "tb_watch_queue sync cycles with entries held (none, completion, issue, both): %0d %0d %0d %0d, %0d ending the paused mode",
+        n_sync_row[0], n_sync_row[1], n_sync_row[2], n_sync_row[3], n_sync_unpause);
     if (n_retire == 0 || n_overflow == 0 || n_underrun == 0 || n_kill == 0 || n_unknown == 0 ||
         n_same_cycle == 0 || n_drain == 0 || n_resets < 2 || n_same_at_max == 0 ||
-        n_drain_from_max == 0)
+        n_drain_from_max == 0 || n_sync_row[0] == 0 || n_sync_row[1] == 0 || n_sync_row[2] == 0 ||
+        n_sync_row[3] == 0 || n_sync_unpause == 0)
       fail("a case of the queue was not reached");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
