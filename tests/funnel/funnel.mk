@@ -73,9 +73,10 @@ $(eval $(call funnel_config_tests,n1_w256,5))
 $(eval $(call funnel_config_tests,n3_w256,6))
 $(eval $(call funnel_config_tests,n8_w256,7))
 
-# ---- directed corners of the run framing, the record check, disables, HOLD, register races
-# and resets against a handshake, each with the beats it expects (tb_funnel.sv, "directed
-# tests"); run_count saturation; random runs with a write and a read in one cycle, tready low
+# ---- directed corners of the run framing, the record check and the MALFORMED rewrite,
+# disables, HOLD, register races, the idle close (RUN_IDLE 0, 1, 5, 256 and 65535, a record
+# racing it) and resets against a handshake, each with the beats it expects (tb_funnel.sv,
+# "directed tests"); run_count saturation; random runs with a write and a read in one cycle, tready low
 # on SOURCE beats and HOLD values and strobes across 16 bits
 $(eval $(call funnel_test,n1_w128,directed,+test=directed +seed=91))
 $(eval $(call funnel_test,n3_w128,directed,+test=directed +seed=92))

@@ -10,6 +10,7 @@ package funnel_ref_pkg;
   localparam bit [3:0] RecStart = 4'd1;
   localparam bit [3:0] RecEnd = 4'd7;
   localparam bit [3:0] RecSource = 4'd8;
+  localparam bit [3:0] RecMalformed = 4'd15;
 
   localparam bit [11:0] RegId = 12'h000;
   localparam bit [11:0] RegVersion = 12'h004;
@@ -17,6 +18,7 @@ package funnel_ref_pkg;
   localparam bit [11:0] RegCtrl = 12'h010;
   localparam bit [11:0] RegHold = 12'h014;
   localparam bit [11:0] RegStatus = 12'h018;
+  localparam bit [11:0] RegRunIdle = 12'h01C;
   localparam bit [11:0] RegIrqEnable = 12'h020;
   localparam bit [11:0] RegIrqStatus = 12'h024;
   localparam bit [11:0] RegErrSticky = 12'h028;
@@ -24,7 +26,8 @@ package funnel_ref_pkg;
   localparam bit [11:0] RegTimeHi = 12'h034;
   localparam bit [11:0] RegInputBase = 12'h100;
   localparam bit [31:0] IdValue = 32'h4150464E;
-  localparam bit [31:0] VersionValue = 32'h00010000;
+  localparam bit [31:0] VersionValue = 32'h00010100;
+  localparam bit [15:0] RunIdleReset = 16'd256;
   localparam bit [1:0] RespOkay = 2'b00;
   localparam bit [1:0] RespSlverr = 2'b10;
 
@@ -138,8 +141,11 @@ package funnel_ref_pkg;
         void'(fifo_data.pop_front());
         void'(fifo_last.pop_front());
       end
+      // a malformed record is stored with its type rewritten to MALFORMED
       if (write) begin
-        fifo_data.push_back(cur_tdata);
+        record_t stored = cur_tdata;
+        if (malformed_now()) stored[3:0] = RecMalformed;
+        fifo_data.push_back(stored);
         fifo_last.push_back(cur_tlast);
       end
       if (!cur_enable) in_session = 0;
@@ -163,6 +169,9 @@ package funnel_ref_pkg;
     bit run_open;
     int run_source;
     int run_count;
+    int idle_count;
+    // the cycle is idle: a run open and its input not queued
+    bit cur_idle;
     // the beat offered in the current cycle (after evaluate)
     bit out_valid;
     record_t out_data;
@@ -181,6 +190,8 @@ package funnel_ref_pkg;
       run_open = 0;
       run_source = n - 1;
       run_count = 0;
+      idle_count = 0;
+      cur_idle = 0;
       out_valid = 0;
       out_data = '0;
       out_last = 0;
@@ -193,7 +204,7 @@ package funnel_ref_pkg;
     // q_* and enable are bit vectors with input i at bit i; data is input i's head record.
     function void evaluate(bit [7:0] q_valid, bit [7:0] q_final, bit [7:0] q_last,
                            record_t q_data[MaxSources], bit [7:0] enable, bit [15:0] hold,
-                           bit [63:0] ts_value);
+                           bit [15:0] run_idle, bit [63:0] ts_value);
       out_valid = 0;
       out_data = '0;
       out_last = 0;
@@ -201,9 +212,11 @@ package funnel_ref_pkg;
       offer_is_record = 0;
       offer_ends = 0;
       offer_opens = 0;
+      cur_idle = run_open && !q_valid[run_source];
       if (run_open) begin
         int s = run_source;
         bit others = 0;
+        bit idle_reached = cur_idle && (run_idle != 0) && (idle_count + 1 >= int'(run_idle));
         for (int i = 0; i < n; i++) if (i != s && q_valid[i]) others = 1;
         if (q_valid[s]) begin
           bit hold_reached = (hold != 0) && (run_count + 1 >= int'(hold));
@@ -214,7 +227,7 @@ package funnel_ref_pkg;
           out_last = ends;
           offer_is_record = 1;
           offer_ends = ends;
-        end else if (others || !enable[s]) begin
+        end else if (others || !enable[s] || idle_reached) begin
           out_valid  = 1;
           out_data   = source_record(s, 1'b1, ts_value);
           out_last   = 1;
@@ -238,6 +251,10 @@ package funnel_ref_pkg;
     // End of the cycle; returns the input popped (-1 for none).
     function int commit(bit out_ready);
       int popped = -1;
+      // the idle count follows every cycle, out_ready low included
+      if (cur_idle && !(out_valid && out_ready))
+        idle_count = (idle_count < 65535) ? idle_count + 1 : 65535;
+      else idle_count = 0;
       if (!(out_valid && out_ready)) return -1;
       if (offer_opens) begin
         run_open   = 1;
@@ -273,6 +290,7 @@ package funnel_ref_pkg;
     // registers
     bit [7:0] enable;
     bit [15:0] hold;
+    bit [15:0] run_idle;
     bit irq_enable;
     bit irq_status;
     bit [23:0] sticky;
@@ -283,6 +301,8 @@ package funnel_ref_pkg;
     bit [7:0] w_enable;
     bit [15:0] w_hold;
     bit [1:0] w_hold_bytes;
+    bit [15:0] w_run_idle;
+    bit [1:0] w_run_idle_bytes;
     bit w_irq_enable_valid, w_irq_enable;
     bit w_irq_clear;
     bit [23:0] w_sticky_clear;
@@ -329,6 +349,7 @@ package funnel_ref_pkg;
       count = 0;
       enable = source_mask();
       hold = 16'd16;
+      run_idle = RunIdleReset;
       irq_enable = 0;
       irq_status = 0;
       sticky = 0;
@@ -342,6 +363,8 @@ package funnel_ref_pkg;
       w_enable = 0;
       w_hold = 0;
       w_hold_bytes = 0;
+      w_run_idle = 0;
+      w_run_idle_bytes = 0;
       w_irq_enable_valid = 0;
       w_irq_enable = 0;
       w_irq_clear = 0;
@@ -375,7 +398,7 @@ package funnel_ref_pkg;
         q_data[i]  = '0;
       end
       out_ready = !m_tvalid || m_tready;
-      arb.evaluate(q_valid, q_final, q_last, q_data, enable, hold, count);
+      arb.evaluate(q_valid, q_final, q_last, q_data, enable, hold, run_idle, count);
     endfunction
 
     function bit tready(int i);
@@ -390,7 +413,7 @@ package funnel_ref_pkg;
           read_only = 1;
           return 1;
         end
-        RegCtrl, RegHold, RegIrqEnable, RegIrqStatus, RegErrSticky: return 1;
+        RegCtrl, RegHold, RegRunIdle, RegIrqEnable, RegIrqStatus, RegErrSticky: return 1;
         default: begin
           if (a >= RegInputBase && a < RegInputBase + 12'(16 * n)) begin
             read_only = 1;
@@ -418,6 +441,7 @@ package funnel_ref_pkg;
         RegParam: data = param_word();
         RegCtrl: data = {24'h0, enable & source_mask()};
         RegHold: data = {16'h0, hold};
+        RegRunIdle: data = {16'h0, run_idle};
         RegStatus: begin
           data[2:0] = 3'(arb.run_source);
           data[3]   = arb.run_open;
@@ -464,6 +488,10 @@ package funnel_ref_pkg;
         RegHold: begin
           w_hold = data[15:0];
           w_hold_bytes = strb[1:0];
+        end
+        RegRunIdle: begin
+          w_run_idle = data[15:0];
+          w_run_idle_bytes = strb[1:0];
         end
         RegIrqEnable: begin
           if (strb[0]) begin
@@ -514,6 +542,8 @@ package funnel_ref_pkg;
       if (w_enable_valid) enable = w_enable;
       if (w_hold_bytes[0]) hold[7:0] = w_hold[7:0];
       if (w_hold_bytes[1]) hold[15:8] = w_hold[15:8];
+      if (w_run_idle_bytes[0]) run_idle[7:0] = w_run_idle[7:0];
+      if (w_run_idle_bytes[1]) run_idle[15:8] = w_run_idle[15:8];
       if (w_irq_enable_valid) irq_enable = w_irq_enable;
       sticky = (sticky & ~w_sticky_clear) | err_events;
       irq_status = (irq_status && !w_irq_clear) || any_malformed;

@@ -216,6 +216,8 @@ module tb_funnel #(
   } beat_t;
   beat_t sink_log[$];
   int sink_mark;
+  int n_idle_closes = 0;
+  int type8_records = 0;
 
   function automatic record_t tag_record(int i, int num, bit [3:0] rtype);
     record_t r = random_payload();
@@ -630,6 +632,10 @@ module tb_funnel #(
       if (scripted) sink_log.push_back(beat);
       src_stall_cycles = 0;
       sink_beats++;
+      if (m_axis_tdata[3:0] == RecSource && m_axis_tdata[63:9] != 0) begin
+        type8_records++;
+        fail($sformatf("an input record left as type 8: %h", m_axis_tdata));
+      end
       if (m_axis_tdata[3:0] == RecSource) begin
         sink_source_beats++;
         if (m_axis_tdata[8]) closing_beats++;
@@ -716,6 +722,7 @@ module tb_funnel #(
         RegCtrl,
         RegHold,
         RegStatus,
+        RegRunIdle,
         RegIrqEnable,
         RegIrqStatus,
         RegErrSticky,
@@ -858,6 +865,24 @@ module tb_funnel #(
       axil_read(a, data, resp);
       axil_write(a, rnd(), 4'hF, resp);
     end
+    // every writable register answers OKAY: written with the value it holds (the W1C ones
+    // with zeros), so the traffic's configuration is kept
+    begin
+      bit [11:0] writable[] = '{
+          RegCtrl,
+          RegHold,
+          RegRunIdle,
+          RegIrqEnable,
+          RegIrqStatus,
+          RegErrSticky
+      };
+      foreach (writable[k]) begin
+        bit w1c = writable[k] == RegIrqStatus || writable[k] == RegErrSticky;
+        axil_read(writable[k], data, resp);
+        axil_write(writable[k], w1c ? 32'd0 : data, 4'hF, resp);
+        if (resp !== RespOkay) fail($sformatf("write of 0x%03h not OKAY", writable[k]));
+      end
+    end
     // strobes: a write without strobes is performed but changes nothing
     write_resp(RegHold, 32'h0000_0005, 4'h0);
     write_resp(RegHold, 32'h0000_0305, 4'h2);
@@ -978,6 +1003,36 @@ module tb_funnel #(
     if (verbose > 0) $display("cycle %0d: %s: %s", cycle, what, exp);
   endtask
 
+  // The record types of the last n beats checked (tokens of exp), their other bits as offered:
+  // a tagged record keeps its tag (bits 63:32, checked by expect_beats) and its payload.
+  task automatic expect_types(string what, string exp, int n);
+    int types[$];
+    int value = 0;
+    bit in_number = 0;
+    for (int k = 0; k <= exp.len(); k++) begin
+      if (k < exp.len() && exp.getc(k) >= 8'd48 && exp.getc(k) <= 8'd57) begin
+        value = value * 10 + int'(exp.getc(k) - 8'd48);
+        in_number = 1;
+      end else if (in_number) begin
+        types.push_back(value);
+        value = 0;
+        in_number = 0;
+      end
+    end
+    foreach (types[k]) begin
+      beat_t b = sink_log[sink_mark-n+k];
+      if (int'(b.data[3:0]) != types[k])
+        fail($sformatf(
+             "%s: beat %0d (m_axis cycle %0d) type %0d, expected %0d",
+             what,
+             k,
+             b.at,
+             b.data[3:0],
+             types[k]
+             ));
+    end
+  endtask
+
   // No beat beyond the ones checked.
   task automatic expect_quiet(string what, int cycles_quiet);
     wait_cycles(cycles_quiet);
@@ -1095,6 +1150,9 @@ module tb_funnel #(
     offer(1, 2, RecStart, 1, x);
     if (N > 1) expect_beats("malformed first and last of a run", "S0 0.1 0.2L S1 1.1 1.2");
     else expect_beats("malformed first and last of a run", "S0 0.1 0.2");
+    // each kind leaves as MALFORMED (type 15) with every other bit as offered
+    if (N > 1) expect_types("malformed first and last of a run", "15 15 8 15 1", 5);
+    else expect_types("malformed first and last of a run", "15 15", 2);
     expect_quiet("malformed first and last of a run", 10);
     sticky = (N > 1) ? 32'h0001_0102 : 32'h0001_0100;
     read_expect(RegErrSticky, sticky, "ERR_STICKY: FIRST and END_NO_LAST on 0, TYPE on 1");
@@ -1104,12 +1162,17 @@ module tb_funnel #(
     read_expect(RegStatus, (N > 1) ? 32'h0000_0209 : 32'h0000_0008,
                 "STATUS: session 0 closed by its END, session 1 opened by START");
     // ---- run open on 1 (on 0 with one source), empty: a type-8 record with tlast is the last
-    // record of a run and looks like a SOURCE record
+    // record of a run, and leaves as MALFORMED: no input record leaves as type 8
     x = cycle + 1;
     offer(0, 3, 4'd8, 1, x);
     offer(1, 3, 4'd2, 0, x + 1);
-    if (N > 1) expect_beats("type-8 record ends a run", "C1 S0 0.3L S1 1.3");
-    else expect_beats("type-8 record ends a run", "0.3");
+    if (N > 1) begin
+      expect_beats("type-8 record ends a run", "C1 S0 0.3L S1 1.3");
+      expect_types("type-8 record ends a run", "15 8 2", 3);
+    end else begin
+      expect_beats("type-8 record ends a run", "0.3");
+      expect_types("type-8 record ends a run", "15", 1);
+    end
     expect_quiet("type-8 record ends a run", 10);
     read_expect(RegErrSticky, sticky | 32'h1, "ERR_STICKY: TYPE on 0");
     read_expect(counter_addr(0, 3), 3, "MALFORMED_0 after the type-8 record");
@@ -1334,6 +1397,99 @@ module tb_funnel #(
     write_resp(RegCtrl, 1, 4'h1);
   endtask
 
+  // The idle close (doc/funnel.rst, "Idle close"): one active input gets packets framed by
+  // RUN_IDLE at its reset value, at 1 and at 65535; RUN_IDLE 0 never closes and a lower value
+  // closes an idle run at once; a record taken in the idle_reached cycle opens a new run, one
+  // taken the cycle before continues it; HOLD does not close; another input waiting and a
+  // disable close whatever the count; the register's reset value and byte strobes.
+  task automatic directed_idle();
+    longint t_last, e;
+    int s = (N > 1) ? 1 : 0;
+    bit [7:0] mask = model.source_mask();
+    scenario_reset();
+    read_expect(RegRunIdle, 32'd256, "RUN_IDLE reset value");
+    // ---- RUN_IDLE 256: the close comes RUN_IDLE cycles after the run's last record
+    offer(0, 1, RecStart, 0, cycle + 1);
+    offer(0, 2, 4'd2, 0, cycle + 1);
+    offer(0, 3, 4'd2, 0, cycle + 1);
+    expect_beats("one active input", "S0 0.1 0.2 0.3");
+    t_last = sink_log[sink_mark-1].at;
+    expect_beats("one active input, RUN_IDLE 256", "C0");
+    expect_value(32'(sink_log[sink_mark-1].at - t_last), 32'd256,
+                 "idle close 256 cycles after the last record");
+    n_idle_closes++;
+    // ---- RUN_IDLE 1: the run closes as soon as its input is empty
+    write_resp(RegRunIdle, 1, 4'h3);
+    offer(0, 4, 4'd2, 0, cycle + 1);
+    expect_beats("RUN_IDLE 1", "S0 0.4 C0");
+    expect_value(32'(sink_log[sink_mark-1].at - sink_log[sink_mark-2].at), 32'd1,
+                 "idle close 1 cycle after the last record");
+    n_idle_closes++;
+    // ---- RUN_IDLE 0 never closes; writing 3 below the idle count closes at once
+    write_resp(RegRunIdle, 0, 4'h3);
+    offer(0, 5, 4'd2, 0, cycle + 1);
+    expect_beats("RUN_IDLE 0", "S0 0.5");
+    expect_quiet("RUN_IDLE 0: no close", 600);
+    write_resp(RegRunIdle, 3, 4'h3);
+    expect_beats("RUN_IDLE lowered below the idle count", "C0");
+    n_idle_closes++;
+    // ---- RUN_IDLE 5: a record taken in the idle_reached cycle (emission e + 5) does not save
+    // the run; one taken in the cycle before does
+    write_resp(RegRunIdle, 5, 4'h3);
+    offer(0, 6, 4'd2, 0, cycle + 1);
+    expect_beats("RUN_IDLE 5", "S0 0.6");
+    e = sink_log[sink_mark-1].at - 1;  // the emission cycle: one before m_axis
+    offer(0, 7, 4'd2, 0, e + 5);
+    expect_beats("a record racing the idle close", "C0 S0 0.7");
+    n_idle_closes++;
+    e = sink_log[sink_mark-1].at - 1;
+    offer(0, 8, 4'd2, 0, e + 4);
+    expect_beats("a record one cycle before the idle close", "0.8 C0");
+    n_idle_closes++;
+    // ---- HOLD 2 with no other input waiting: the run goes on past HOLD, RUN_IDLE closes it
+    write_resp(RegHold, 2, 4'h3);
+    for (int k = 9; k <= 12; k++) offer(0, k, 4'd2, 0, cycle + 1);
+    expect_beats("HOLD 2, one active input", "S0 0.9 0.10 0.11 0.12 C0");
+    n_idle_closes++;
+    write_resp(RegHold, 16, 4'h3);
+    // ---- RUN_IDLE 0: another input waiting closes the idle run at the first free slot
+    write_resp(RegRunIdle, 0, 4'h3);
+    if (N > 1) begin
+      offer(0, 13, 4'd2, 0, cycle + 1);
+      expect_beats("RUN_IDLE 0, run on 0", "S0 0.13");
+      wait_cycles(20);
+      offer(1, 1, RecStart, 0, cycle + 1);
+      expect_beats("another input waiting", "C0 S1 1.1");
+    end else begin
+      offer(0, 13, 4'd2, 0, cycle + 1);
+      expect_beats("RUN_IDLE 0, run on 0", "S0 0.13");
+    end
+    // ---- the run's input disabled: closed at the first free slot
+    wait_cycles(20);
+    write_resp(RegCtrl, 32'(mask) & ~(32'd1 << s), 4'h1);
+    expect_beats("the run's input disabled", $sformatf("C%0d", s));
+    write_resp(RegCtrl, 32'(mask), 4'h1);
+    // ---- RUN_IDLE 65535
+    write_resp(RegRunIdle, 32'hFFFF, 4'h3);
+    offer(0, 14, 4'd2, 0, cycle + 1);
+    expect_beats("RUN_IDLE 65535", "S0 0.14");
+    t_last = sink_log[sink_mark-1].at;
+    wait_cycles(65500);
+    expect_quiet("RUN_IDLE 65535: no close before", 1);
+    expect_beats("RUN_IDLE 65535", "C0");
+    expect_value(32'(sink_log[sink_mark-1].at - t_last), 32'd65535,
+                 "idle close 65535 cycles after the last record");
+    n_idle_closes++;
+    // ---- byte strobes: RUN_IDLE is bytes 0 and 1, the upper bytes ignored
+    write_resp(RegRunIdle, 32'h1234_5678, 4'h1);
+    read_expect(RegRunIdle, 32'h0000_FF78, "RUN_IDLE byte 0 written");
+    write_resp(RegRunIdle, 32'h1234_5678, 4'h2);
+    read_expect(RegRunIdle, 32'h0000_5678, "RUN_IDLE byte 1 written");
+    write_resp(RegRunIdle, 32'hFFFF_0000, 4'hC);
+    read_expect(RegRunIdle, 32'h0000_5678, "RUN_IDLE upper bytes ignored");
+    write_resp(RegRunIdle, 256, 4'h3);
+  endtask
+
   // Register accesses racing the events they count or clear.
   task automatic directed_races();
     longint p;
@@ -1416,9 +1572,16 @@ module tb_funnel #(
     read_expect(counter_addr(0, 0), 0, "PASSED_0 after the paired clear");
     axil_pair(RegTimeHi, 0, 4'hF, RegTimeLo, wresp, rdata, rresp);
     expect_value(32'(wresp), 32'(RespSlverr), "write of TIME_HI paired with a TIME_LO read");
-    axil_pair(12'h00C, 32'hFFFF_FFFF, 4'hF, 12'h01C, wresp, rdata, rresp);
-    expect_value(32'(rresp), 32'(RespSlverr), "read of 0x01C paired with a write of 0x00C");
-    expect_value(32'(wresp), 32'(RespSlverr), "write of 0x00C paired with a read of 0x01C");
+    axil_pair(12'h00C, 32'hFFFF_FFFF, 4'hF, 12'h02C, wresp, rdata, rresp);
+    expect_value(32'(rresp), 32'(RespSlverr), "read of 0x02C paired with a write of 0x00C");
+    expect_value(32'(wresp), 32'(RespSlverr), "write of 0x00C paired with a read of 0x02C");
+    // RUN_IDLE at 0x01C is mapped: a write and a read of it in one cycle, the read before it
+    axil_pair(RegRunIdle, 32'h0000_0123, 4'h3, RegRunIdle, wresp, rdata, rresp);
+    expect_value(32'(wresp), 32'(RespOkay), "write of RUN_IDLE");
+    expect_value(32'(rresp), 32'(RespOkay), "read of RUN_IDLE paired with its write");
+    expect_value(rdata, 32'd256, "RUN_IDLE read in the cycle of its write");
+    read_expect(RegRunIdle, 32'h0000_0123, "RUN_IDLE after the paired write");
+    write_resp(RegRunIdle, 256, 4'h3);
     write_resp(RegHold, 16, 4'hF);
   endtask
 
@@ -1605,6 +1768,7 @@ module tb_funnel #(
         if (N > 1) directed_hold();
         else directed_single();
         directed_races();
+        directed_idle();
         directed_reset();
       end
       "long_run": begin
@@ -1625,6 +1789,9 @@ module tb_funnel #(
     $display("tb_funnel: %0d input cycles with a record held off by a reset", held_in_reset);
     $display("tb_funnel: %0d paired write and read accesses, %0d cycles of a SOURCE beat stalled",
              pairs_done, source_stall_cycles);
+    $display("tb_funnel: %0d directed idle closes, %0d input records of type 8 on m_axis",
+             n_idle_closes, type8_records);
+    if (test_name == "directed" && n_idle_closes < 7) fail("the idle close cases were not all run");
     if (pair_ops && pairs_done == 0) fail("no paired access was made");
     if (src_stall > 0 && source_stall_cycles == 0) fail("no SOURCE beat was stalled");
     if (sink_beats == 0) fail("no beat came out");

@@ -3,7 +3,9 @@
 // monitor. The merged stream is split by tid, each source's delta chain is rebuilt, and every
 // RETIRE record's time must be the funnel time at which its core drove the completion pins.
 // With +funnel_reset=C the funnel alone is reset once, at an empty moment from cycle C: the
-// shared time jumps, the monitors report it (TS_STEP), records offered meanwhile are held off.
+// shared time jumps, the monitors report it (TS_STEP), records offered meanwhile are held off,
+// and each source's first record after it (no START: FIRST) leaves as MALFORMED, type 15 with
+// every other bit kept, so its chain is rebuilt from the type the monitor sent.
 module tb_funnel_system;
 
   localparam int NCores = 3;
@@ -205,6 +207,10 @@ module tb_funnel_system;
   // input (equal to beats_of when nothing is queued), the reset itself
   longint ts_base;
   longint taken[NCores];
+  // the type of every record the funnel took from each monitor, oldest first, and the records
+  // that left as MALFORMED
+  bit [3:0] taken_type[NCores][$];
+  int malformed_seen[NCores];
   bit funnel_reset_wanted;
   longint funnel_reset_at;  // the first cycle it may start (+funnel_reset)
   int funnel_reset_len;  // reset cycles
@@ -290,6 +296,19 @@ module tb_funnel_system;
       return;
     end
     beats_of[k]++;
+    begin
+      bit [3:0] sent;
+      sent = (taken_type[k].size() > 0) ? taken_type[k].pop_front() : 4'd0;
+      if (rtype == 4'd15) begin
+        // only the first record of a source after the funnel reset is malformed (FIRST)
+        malformed_seen[k]++;
+        if (!funnel_reset_done || malformed_seen[k] > 1 || sent == 4'd1)
+          fail($sformatf("source %0d: a MALFORMED record (sent as type %0d)", k, sent));
+        rtype = sent;
+      end else if (rtype != sent) begin
+        fail($sformatf("source %0d: record type %0d left as %0d", k, sent, rtype));
+      end
+    end
     case (rtype)
       4'd1: begin
         // the arming cycle's pins had pipe_empty at that funnel time; every START comes before
@@ -406,7 +425,10 @@ module tb_funnel_system;
                ));
         for (int k = 0; k < NCores; k++) begin
           note_pins(k);
-          if (s_tvalid[k] && s_tready[k]) taken[k]++;
+          if (s_tvalid[k] && s_tready[k]) begin
+            taken[k]++;
+            taken_type[k].push_back(s_tdata[k*W+:4]);
+          end
         end
         if (m_axis_tvalid && m_axis_tready) take_beat();
         cycle++;
@@ -553,6 +575,12 @@ module tb_funnel_system;
         fail($sformatf("source %0d: %0d START and %0d END records", k, starts_seen[k], ends_seen[k]
              ));
       if (matched[k] == 0) fail($sformatf("source %0d: no RETIRE record", k));
+      if (funnel_reset_done)
+        $display(
+            "source %0d: %0d record(s) after the funnel reset left as MALFORMED",
+            k,
+            malformed_seen[k]
+        );
       if (funnel_reset_done)
         $display(
             "source %0d: %0d reset cycles with a record held off; %0d RETIRE records after the jump, on the chain %0d cycles ahead of the funnel time",

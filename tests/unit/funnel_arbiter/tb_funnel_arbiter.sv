@@ -1,6 +1,7 @@
 // Unit test of apron_funnel_arbiter against the reference of the run rule: random FIFO-shaped
 // q_* stimulus (the inputs are reference FIFOs fed at random), random out_ready, HOLD 0, 1 and
-// larger, enable changes, resets in operation; every offered beat, pop and run state compared.
+// larger, RUN_IDLE 0, 1, small and changed during a run, enable changes, resets in operation;
+// every offered beat, pop and run state compared.
 module tb_funnel_arbiter #(
     parameter integer NUM_SOURCES = 4,
     parameter integer TDATA_WIDTH = 128
@@ -21,6 +22,7 @@ module tb_funnel_arbiter #(
   wire  [  N-1:0] q_pop;
   logic [  N-1:0] enable;
   logic [   15:0] hold;
+  logic [   15:0] run_idle;
   logic [   63:0] ts_value;
   wire            out_valid;
   logic           out_ready;
@@ -43,6 +45,7 @@ module tb_funnel_arbiter #(
       .q_pop     (q_pop),
       .enable    (enable),
       .hold      (hold),
+      .run_idle  (run_idle),
       .ts_value  (ts_value),
       .out_valid (out_valid),
       .out_ready (out_ready),
@@ -75,6 +78,10 @@ module tb_funnel_arbiter #(
   int write_pm[N];
   int last_pm, ready_pm, enable_pm;
   int n_closing, n_hold_end, n_last_end, n_final_end, n_disabled_end, n_wait, n_open;
+  // idle closes (no other input waiting, the input enabled), those racing a record written in
+  // the idle_reached cycle, and those after a RUN_IDLE change during the run
+  int n_idle_close, n_idle_race, n_idle_changed;
+  bit run_idle_changed;
 
   task automatic fail(string what);
     $fatal(1, "cycle %0d: %s", cycle, what);
@@ -87,6 +94,8 @@ module tb_funnel_arbiter #(
     for (int i = 0; i < N; i++) fifo[i] = new(Depth);
     enable = '1;
     hold = 16;
+    run_idle = 16'd256;
+    run_idle_changed = 1'b0;
     ts_value = {rnd(), rnd()};
     repeat (2) @(posedge clk);
     for (cycle = 0; cycle < Cycles; cycle++) begin
@@ -103,6 +112,13 @@ module tb_funnel_arbiter #(
           2: hold = 2;
           3: hold = 16;
           default: hold = 16'(rnd() % 8);
+        endcase
+        case (rnd() % 6)
+          0: run_idle = 0;
+          1: run_idle = 1;
+          2: run_idle = 2;
+          3: run_idle = 16'd256;
+          default: run_idle = 16'(3 + rnd() % 40);
         endcase
       end
       rst_n = !(cycle < 2 || cycle % 9973 == 500);
@@ -131,6 +147,10 @@ module tb_funnel_arbiter #(
       // q_last is don't care without q_valid: random there
       for (int i = 0; i < N; i++) q_last[i] = v[i] ? l[i] : chance(500);
       if (chance(3)) hold = 16'(rnd());
+      if (chance(2)) begin
+        run_idle = 16'(rnd() % 24);
+        run_idle_changed = 1'b1;
+      end
       out_ready = chance(ready_pm);
       #1;
       if (!rst_n) begin
@@ -139,7 +159,7 @@ module tb_funnel_arbiter #(
         ts_value   = {rnd(), rnd()};
       end else if (reset_done) begin
         int popped;
-        model.evaluate(v, f, l, heads, e, hold, ts_value);
+        model.evaluate(v, f, l, heads, e, hold, run_idle, ts_value);
         if (run_open !== model.run_open || run_source !== 3'(model.run_source))
           fail($sformatf(
                "run_open/run_source expected %0b/%0d got %b/%0d",
@@ -166,8 +186,19 @@ module tb_funnel_arbiter #(
         end
         if (model.out_valid && out_ready) begin
           if (model.offer_opens) n_open++;
-          else if (!model.offer_is_record) n_closing++;
-          else if (model.offer_ends) begin
+          else if (!model.offer_is_record) begin
+            int s;
+            bit others;
+            s = model.run_source;
+            others = 1'b0;
+            for (int i = 0; i < N; i++) if (i != s && v[i]) others = 1'b1;
+            n_closing++;
+            if (!others && e[s]) begin
+              n_idle_close++;
+              if (fifo[s].write) n_idle_race++;
+              if (run_idle_changed) n_idle_changed++;
+            end
+          end else if (model.offer_ends) begin
             int s;
             s = model.run_source;
             if (f[s] && !e[s]) n_disabled_end++;
@@ -178,6 +209,7 @@ module tb_funnel_arbiter #(
         end
         if (model.run_open && !model.out_valid) n_wait++;
         popped = model.commit(out_ready);
+        if (!model.run_open) run_idle_changed = 1'b0;
         for (int i = 0; i < N; i++)
         if (q_pop[i] !== (popped == i)) fail($sformatf("q_pop expected %0d got %b", popped, q_pop));
         ts_value++;
@@ -187,7 +219,10 @@ module tb_funnel_arbiter #(
     $display(
         "tb_funnel_arbiter: %0d cycles; runs %0d; ends at tlast %0d, at the last record %0d, at HOLD %0d, disabled %0d; closing %0d; waiting %0d",
         Cycles, n_open, n_last_end, n_final_end, n_hold_end, n_disabled_end, n_closing, n_wait);
-    if (n_open == 0 || n_wait == 0 || n_disabled_end == 0 ||
+    $display("tb_funnel_arbiter: idle closes %0d, racing a record %0d, after a RUN_IDLE change %0d",
+             n_idle_close, n_idle_race, n_idle_changed);
+    if (n_open == 0 || n_wait == 0 || n_disabled_end == 0 || n_idle_close == 0 ||
+        n_idle_race == 0 || n_idle_changed == 0 ||
         (N > 1 && (n_last_end == 0 || n_final_end == 0 || n_hold_end == 0 || n_closing == 0)))
       fail("a case of the specification was not reached");
     $display("TEST PASSED");

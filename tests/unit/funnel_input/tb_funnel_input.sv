@@ -1,6 +1,7 @@
 // Unit test of apron_funnel_input: the tready rule, FIFO order and capacity, q_final with and
-// without a same-cycle write, the record-sequence check, the enable gate and the counters,
-// against the reference input model, with random traffic, resets in operation and random pops.
+// without a same-cycle write, the record-sequence check and the MALFORMED rewrite of each kind,
+// the enable gate and the counters, against the reference input model, with random traffic,
+// resets in operation and random pops.
 module tb_funnel_input #(
     parameter integer TDATA_WIDTH = 128,
     parameter integer IN_DEPTH    = 4
@@ -85,6 +86,10 @@ module tb_funnel_input #(
   // reset cycles: a record held off, a first reset cycle in which the rule out of reset
   // would give tready 1, and one of those with the input disabled
   int n_reset_held, n_reset_first_room, n_reset_first_disabled;
+  // the kind of every queued record (0 well formed, 1 TYPE, 2 FIRST, 3 END_NO_LAST), and the
+  // heads popped per kind: a malformed one must leave as type 15 with its other bits
+  int kinds[$];
+  int n_popped_kind[4] = '{0, 0, 0, 0};
   bit prev_rst_n;
 
   task automatic fail(string what);
@@ -150,6 +155,7 @@ module tb_funnel_input #(
         if (prev_rst_n && !enable) n_reset_first_disabled++;
         if (prev_rst_n && enable && model.level() < IN_DEPTH) n_reset_first_room++;
         model.reset_cycle();
+        kinds.delete();
         if (s_axis_tready !== model.tready)
           fail($sformatf(
                "s_axis_tready in reset expected %0b got %b (enable %0b)",
@@ -212,6 +218,16 @@ module tb_funnel_input #(
         if (model.err_end_no_last) n_err_end++;
         if (model.discard) n_discard++;
         if (q_pop && model.write && model.level() == IN_DEPTH - 1) n_pop_write_full++;
+        if (q_pop && kinds.size() > 0) begin
+          int kind;
+          kind = kinds.pop_front();
+          n_popped_kind[kind]++;
+          if (kind != 0 && q_data[3:0] != 4'd15)
+            fail($sformatf("a malformed record (kind %0d) popped with type %0d", kind, q_data[3:0]
+                 ));
+        end
+        if (model.write)
+          kinds.push_back(model.err_type ? 1 : model.err_first ? 2 : model.err_end_no_last ? 3 : 0);
         model.commit(q_pop, counter_clear);
       end
       if (s_axis_tvalid && s_axis_tready) presenting = 0;
@@ -223,6 +239,11 @@ module tb_funnel_input #(
     $display(
         "tb_funnel_input: reset cycles with a record held off %0d, first reset cycles with room %0d, disabled %0d",
         n_reset_held, n_reset_first_room, n_reset_first_disabled);
+    $display(
+        "tb_funnel_input: heads popped well formed %0d, as MALFORMED after TYPE %0d, FIRST %0d, END_NO_LAST %0d",
+        n_popped_kind[0], n_popped_kind[1], n_popped_kind[2], n_popped_kind[3]);
+    if (n_popped_kind[1] == 0 || n_popped_kind[2] == 0 || n_popped_kind[3] == 0)
+      fail("a MALFORMED rewrite of each kind was not popped");
     if (n_full == 0 || n_final_write == 0 || n_err_type == 0 || n_err_first == 0 ||
         n_err_end == 0 || n_discard == 0 || n_reset_held == 0 || n_reset_first_room == 0 ||
         n_reset_first_disabled == 0)
