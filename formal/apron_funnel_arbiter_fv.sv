@@ -1,6 +1,7 @@
 // Formal harness of apron_funnel_arbiter and its slice apron_axis_master as wired in apron_funnel
-// (doc/funnel.rst, "Runs", "Flow control"), each input an abstract FIFO. Immediate assertions:
-// every cycle's beat, tid, tlast and pop as the run rule chooses them; on m_axis every run opens
+// (doc/funnel.rst, "Runs", "Idle close", "Flow control"), each input an abstract FIFO. Immediate
+// assertions: every cycle's beat, tid, tlast and pop as the run rule chooses them, the idle close
+// included; on m_axis every run opens
 // with a SOURCE record and keeps its tid to tlast, the stream is held while tready is low, and no
 // record is lost, duplicated or reordered (per-input counts, and one record followed freely).
 `include "apron_defs.vh"
@@ -21,6 +22,7 @@ module apron_funnel_arbiter_fv #(
     input wire [NUM_SOURCES*TDATA_WIDTH-1:0] f_head_data,
     input wire [            NUM_SOURCES-1:0] enable,
     input wire [                       15:0] hold,
+    input wire [                       15:0] run_idle,
     input wire [                       63:0] ts_value,
     input wire                               m_axis_tready,
     // Chooses the record to follow: its input and its data
@@ -69,6 +71,7 @@ module apron_funnel_arbiter_fv #(
       .q_pop     (q_pop),
       .enable    (enable),
       .hold      (hold),
+      .run_idle  (run_idle),
       .ts_value  (ts_value),
       .out_valid (out_valid),
       .out_ready (out_ready),
@@ -100,7 +103,8 @@ module apron_funnel_arbiter_fv #(
   // reset. The arbiter reads nothing else of an input, so a level of up to 32 covers every legal
   // IN_DEPTH. Head data and tlast are free from cycle to cycle (the arbiter reads them only at
   // the emission), but for the followed record's data while it is the head. enable, HOLD,
-  // ts_value and m_axis_tready are free; the run starts in reset, reset in operation is free.
+  // RUN_IDLE, ts_value and m_axis_tready are free; the run starts in reset, reset in operation
+  // is free.
   reg f_past_valid = 1'b0;
   always @(posedge clk) f_past_valid <= 1'b1;
 
@@ -143,10 +147,11 @@ module apron_funnel_arbiter_fv #(
 
   // ------------------------------------------------------------------ the run rule
   // The specification's arbiter state, moved only by emissions: run_open, run_source and
-  // run_count (16 bits, saturating).
+  // run_count (16 bits, saturating); and idle_count (16 bits, saturating), moved every cycle.
   reg             f_run_open;
   reg     [  2:0] f_run_source;
   reg     [ 15:0] f_run_count;
+  reg     [ 15:0] f_idle_count;
 
   reg             f_cur_queued;
   reg             f_cur_final;
@@ -198,8 +203,12 @@ module apron_funnel_arbiter_fv #(
   wire f_hold_reached = hold != 16'd0 && ({1'b0, f_run_count} + 17'd1) >= {1'b0, hold};
   wire       f_end = (f_cur_final && !f_cur_enabled) ||
       (f_others && (f_cur_last || f_cur_final || f_hold_reached));
+  wire f_idle = f_run_open && !f_cur_queued;
+  wire f_idle_reached = f_idle && run_idle != 16'd0 &&
+      ({1'b0, f_idle_count} + 17'd1) >= {1'b0, run_idle};
   wire [1:0] f_kind = f_run_open ?
-      (f_cur_queued ? F_RECORD : ((f_others || !f_cur_enabled) ? F_CLOSE : F_NONE)) :
+      (f_cur_queued ? F_RECORD :
+       ((f_others || !f_cur_enabled || f_idle_reached) ? F_CLOSE : F_NONE)) :
       (f_any_queued ? F_OPEN : F_NONE);
   wire [2:0] f_tid = (f_kind == F_OPEN) ? f_winner : f_run_source;
   wire f_tlast = (f_kind == F_CLOSE) || (f_kind == F_RECORD && f_end);
@@ -214,6 +223,13 @@ module apron_funnel_arbiter_fv #(
     f_source_record[`APRON_FUNNEL_SRC_TIME_LSB+:64] = ts_value;
   end
   wire [W-1:0] f_beat = (f_kind == F_RECORD) ? f_cur_data : f_source_record;
+
+  always @(posedge clk) begin
+    if (!rst_n) f_idle_count <= 16'd0;
+    else if (f_idle && !f_emit)
+      f_idle_count <= (f_idle_count == 16'hFFFF) ? f_idle_count : f_idle_count + 16'd1;
+    else f_idle_count <= 16'd0;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -417,6 +433,9 @@ module apron_funnel_arbiter_fv #(
   always @(posedge clk) begin
     if (f_past_valid && rst_n) begin
       c_closing : cover (f_m_out && f_slice_kind == F_CLOSE);
+      c_idle_close :
+      cover (f_emit && f_kind == F_CLOSE && f_idle_reached && !f_others &&
+                            f_cur_enabled && run_idle >= 16'd2);
       c_hold_end : cover (f_emit && f_kind == F_RECORD && f_end && !f_cur_last && !f_cur_final);
       c_disabled_end : cover (f_emit && f_kind == F_RECORD && f_cur_final && !f_cur_enabled);
       c_followed_behind : cover (f_fol_out_now && f_fol_first_ahead >= 7'd2);

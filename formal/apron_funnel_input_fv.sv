@@ -2,8 +2,10 @@
 // check", "Disabled inputs", "Register map"): free source, enable, clear and reset; the reader
 // pops only with q_valid. Immediate assertions for sby: tready low in reset, the level is writes
 // minus reads (through tready, q_valid and q_final), no overflow or underflow, order and data
-// kept (tagged record), the check table and the PASSED, DISCARDED, STALLED, MALFORMED counts.
+// kept (tagged record; a malformed one stored as MALFORMED), the check table and the PASSED,
+// DISCARDED, STALLED, MALFORMED counts.
 `include "apron_defs.vh"
+`include "apron_funnel_defs.vh"
 
 module apron_funnel_input_fv #(
     parameter integer TDATA_WIDTH = 4,
@@ -78,22 +80,23 @@ module apron_funnel_input_fv #(
   // and the followed record: its tlast and data, and the number of records ahead of it.
   localparam [6:0] F_DEPTH = IN_DEPTH[6:0];
 
-  reg  [          6:0] f_level;
-  reg                  f_following;
-  reg  [TDATA_WIDTH:0] f_record;
-  reg  [          6:0] f_ahead;
+  reg  [            6:0] f_level;
+  reg  [TDATA_WIDTH-1:0] f_stored_data;
+  reg                    f_following;
+  reg  [  TDATA_WIDTH:0] f_record;
+  reg  [            6:0] f_ahead;
   // For the covers only: records ahead of the followed one when written, and writes since reset.
-  reg  [          6:0] f_start_ahead;
-  reg  [          6:0] f_writes;
-  reg  [          6:0] f_start_writes;
+  reg  [            6:0] f_start_ahead;
+  reg  [            6:0] f_writes;
+  reg  [            6:0] f_start_writes;
 
-  wire                 f_take = s_axis_tvalid && s_axis_tready;
-  wire                 f_write = f_take && enable;
-  wire                 f_read = q_pop;
-  wire                 f_start = f_write && f_pick && !f_following;
+  wire                   f_take = s_axis_tvalid && s_axis_tready;
+  wire                   f_write = f_take && enable;
+  wire                   f_read = q_pop;
+  wire                   f_start = f_write && f_pick && !f_following;
   // No write-through: a record written in this cycle is queued from the next one, so the
   // followed record is read at the earliest one cycle after its write.
-  wire                 f_its_turn = f_following && f_read && f_ahead == 7'd0;
+  wire                   f_its_turn = f_following && f_read && f_ahead == 7'd0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -112,7 +115,7 @@ module apron_funnel_input_fv #(
       end
     end
     if (f_start) begin
-      f_record       <= {s_axis_tlast, s_axis_tdata};
+      f_record       <= {s_axis_tlast, f_stored_data};
       f_start_ahead  <= f_level;
       f_start_writes <= f_writes;
     end
@@ -129,6 +132,14 @@ module apron_funnel_input_fv #(
   wire f_kind_first = f_write && f_type_known && !f_session && f_type != `APRON_REC_START;
   wire       f_kind_end = f_write && f_type_known && !f_kind_first && f_type == `APRON_REC_END &&
       !s_axis_tlast;
+
+  // The record as the FIFO stores it: a malformed one with its type rewritten to MALFORMED.
+  always @(*) begin
+    f_stored_data = s_axis_tdata;
+    if (f_kind_type || f_kind_first || f_kind_end) begin
+      f_stored_data[`APRON_HDR_TYPE_LSB+:4] = `APRON_FUNNEL_REC_MALFORMED;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || !enable) f_session <= 1'b0;

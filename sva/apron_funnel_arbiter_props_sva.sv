@@ -1,7 +1,7 @@
 // Bound checker of apron_funnel_arbiter's proved run rule (formal/apron_funnel_arbiter_fv.sv
-// proves it unbounded): the specification's run state moved by emissions, the beat, tid, tlast
-// and pop of every cycle, one input served at a time and only one with a record
-// (doc/funnel.rst, "Runs").
+// proves it unbounded): the specification's run state moved by emissions, the idle count and
+// its close, the beat, tid, tlast and pop of every cycle, one input served at a time and only
+// one with a record (doc/funnel.rst, "Runs", "Idle close").
 module apron_funnel_arbiter_props_sva #(
     parameter integer NUM_SOURCES = 4,
     parameter integer TDATA_WIDTH = 128
@@ -15,6 +15,7 @@ module apron_funnel_arbiter_props_sva #(
     input logic [            NUM_SOURCES-1:0] q_pop,
     input logic [            NUM_SOURCES-1:0] enable,
     input logic [                       15:0] hold,
+    input logic [                       15:0] run_idle,
     input logic [                       63:0] ts_value,
     input logic                               out_valid,
     input logic                               out_ready,
@@ -36,6 +37,7 @@ module apron_funnel_arbiter_props_sva #(
   logic         ref_open;
   logic [  2:0] ref_source;
   logic [ 15:0] ref_count;
+  logic [ 15:0] ref_idle;
   logic         reset_seen = 1'b0;
 
   logic         cur_queued;
@@ -82,8 +84,10 @@ module apron_funnel_arbiter_props_sva #(
 
   wire hold_reached = hold != 16'd0 && ({1'b0, ref_count} + 17'd1) >= {1'b0, hold};
   wire run_end = (cur_final && !cur_enabled) || (others && (cur_last || cur_final || hold_reached));
+  wire idle = ref_open && !cur_queued;
+  wire idle_reached = idle && run_idle != 16'd0 && ({1'b0, ref_idle} + 17'd1) >= {1'b0, run_idle};
   wire [1:0] kind = ref_open ?
-      (cur_queued ? KindRecord : ((others || !cur_enabled) ? KindClose : KindNone)) :
+      (cur_queued ? KindRecord : ((others || !cur_enabled || idle_reached) ? KindClose : KindNone)) :
       ((|q_valid) ? KindOpen : KindNone);
   wire [2:0] beat_tid = (kind == KindOpen) ? winner : ref_source;
   wire beat_last = (kind == KindClose) || (kind == KindRecord && run_end);
@@ -97,6 +101,13 @@ module apron_funnel_arbiter_props_sva #(
     source_record[127:64] = ts_value;
   end
   wire [W-1:0] beat_data = (kind == KindRecord) ? cur_data : source_record;
+
+  // The idle count moves in every cycle, out_ready low included.
+  always_ff @(posedge clk) begin
+    if (!rst_n) ref_idle <= 16'd0;
+    else if (idle && !emit) ref_idle <= (ref_idle == 16'hFFFF) ? ref_idle : ref_idle + 16'd1;
+    else ref_idle <= 16'd0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -165,9 +176,19 @@ module apron_funnel_arbiter_props_sva #(
   assert property (@(posedge clk) disable iff (!checking) $onehot0(q_pop))
   else $error("funnel_arbiter: more than one q_pop");
 
+  a_props_idle_close :
+  assert property (@(posedge clk) disable iff (!checking)
+      idle_reached && !others && cur_enabled |-> out_valid && out_last && out_data[8])
+  else $error("funnel_arbiter: no closing record at idle_reached");
+
   a_props_pop_queued :
   assert property (@(posedge clk) disable iff (!checking) (q_pop & ~q_valid) == '0)
   else $error("funnel_arbiter: q_pop of an input with no record");
+
+  // An idle close: RUN_IDLE reached with no other input waiting and the run's input enabled.
+  c_props_idle_close :
+  cover property (@(posedge clk) disable iff (!checking)
+      emit && kind == KindClose && idle_reached && !others && cur_enabled);
 
 endmodule
 

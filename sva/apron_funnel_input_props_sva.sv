@@ -1,7 +1,8 @@
 // Bound checker of apron_funnel_input's proved properties (formal/apron_funnel_input_fv.sv
 // proves them unbounded): tready low in reset and from the level alone, the level is writes
-// minus reads, no overflow or underflow, order and data kept (here on every record, against a
-// queue), the record-sequence check and the four counters (doc/funnel.rst, "Flow control").
+// minus reads, no overflow or underflow, order and data kept with a malformed record stored as
+// MALFORMED (here on every record, against a queue), the record-sequence check and the four
+// counters (doc/funnel.rst, "Flow control", "The MALFORMED record").
 module apron_funnel_input_props_sva #(
     parameter integer TDATA_WIDTH = 128,
     parameter integer IN_DEPTH    = 4
@@ -61,7 +62,13 @@ module apron_funnel_input_props_sva #(
       stored.delete();
     end else begin
       if (q_pop && stored.size() != 0) void'(stored.pop_front());
-      if (write) stored.push_back({s_axis_tlast, s_axis_tdata});
+      // a malformed record is stored with its type rewritten to MALFORMED
+      if (write)
+        stored.push_back({
+                         s_axis_tlast,
+                         (kind_type || kind_first || kind_end) ?
+              {s_axis_tdata[TDATA_WIDTH-1:4], 4'd15} : s_axis_tdata
+                         });
     end
   end
 

@@ -1,7 +1,8 @@
 // Bound checker of the merged stream's proved properties (formal/apron_funnel_arbiter_fv.sv
 // proves them unbounded on apron_funnel_arbiter and its slice): m_axis held while tready is low,
 // every run opening with a SOURCE record and keeping its tid to tlast, and no record lost,
-// duplicated or reordered between an input's FIFO write and m_axis (doc/funnel.rst, "Runs").
+// duplicated or reordered between an input's FIFO write and m_axis, a malformed one leaving as
+// MALFORMED (doc/funnel.rst, "Runs", "The MALFORMED record").
 module apron_funnel_stream_props_sva #(
     parameter integer NUM_SOURCES = 4,
     parameter integer TDATA_WIDTH = 128
@@ -12,6 +13,9 @@ module apron_funnel_stream_props_sva #(
     input logic [            NUM_SOURCES-1:0] s_axis_tready,
     input logic [NUM_SOURCES*TDATA_WIDTH-1:0] s_axis_tdata,
     input logic [            NUM_SOURCES-1:0] enable,
+    input logic [            NUM_SOURCES-1:0] err_type,
+    input logic [            NUM_SOURCES-1:0] err_first,
+    input logic [            NUM_SOURCES-1:0] err_end_no_last,
     input logic [            NUM_SOURCES-1:0] q_pop,
     input logic                               out_valid,
     input logic                               out_ready,
@@ -78,7 +82,9 @@ module apron_funnel_stream_props_sva #(
       for (int i = 0; i < N; i++) begin
         if (m_record && int'(m_axis_tid) == i && owed[i].size() != 0) void'(owed[i].pop_front());
         if (s_axis_tvalid[i] && s_axis_tready[i] && enable[i]) begin
-          owed[i].push_back(s_axis_tdata[i*W+:W]);
+          if (err_type[i] || err_first[i] || err_end_no_last[i])
+            owed[i].push_back({s_axis_tdata[i*W+4+:W-4], 4'd15});
+          else owed[i].push_back(s_axis_tdata[i*W+:W]);
         end
         level[i] <= level[i] + int'(s_axis_tvalid[i] && s_axis_tready[i] && enable[i]) -
             int'(q_pop[i]);
@@ -120,6 +126,12 @@ module apron_funnel_stream_props_sva #(
   assert property (@(posedge clk) disable iff (!checking) counts_kept)
   else $error("funnel: records written differ from records out, queued and in the slice");
 
+  // Every type-8 beat is the funnel's own SOURCE record, never an input record.
+  a_props_source_is_framing :
+  assert property (@(posedge clk) disable iff (!checking)
+      m_out && m_axis_tdata[3:0] == 4'd8 |-> slice_kind != KindRecord)
+  else $error("funnel: an input record left as type 8");
+
   a_props_order_kept :
   assert property (@(posedge clk) disable iff (!checking) m_record |->
       m_axis_tdata == expected_record)
@@ -131,19 +143,22 @@ bind apron_funnel apron_funnel_stream_props_sva #(
     .NUM_SOURCES(NUM_SOURCES),
     .TDATA_WIDTH(TDATA_WIDTH)
 ) u_funnel_stream_props_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_axis_tvalid(s_axis_tvalid),
-    .s_axis_tready(s_axis_tready),
-    .s_axis_tdata (s_axis_tdata),
-    .enable       (ctrl_enable),
-    .q_pop        (q_pop),
-    .out_valid    (out_valid),
-    .out_ready    (out_ready),
-    .run_open     (run_open),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .m_axis_tdata (m_axis_tdata),
-    .m_axis_tlast (m_axis_tlast),
-    .m_axis_tid   (m_axis_tid)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_axis_tvalid  (s_axis_tvalid),
+    .s_axis_tready  (s_axis_tready),
+    .s_axis_tdata   (s_axis_tdata),
+    .enable         (ctrl_enable),
+    .err_type       (err_type),
+    .err_first      (err_first),
+    .err_end_no_last(err_end_no_last),
+    .q_pop          (q_pop),
+    .out_valid      (out_valid),
+    .out_ready      (out_ready),
+    .run_open       (run_open),
+    .m_axis_tvalid  (m_axis_tvalid),
+    .m_axis_tready  (m_axis_tready),
+    .m_axis_tdata   (m_axis_tdata),
+    .m_axis_tlast   (m_axis_tlast),
+    .m_axis_tid     (m_axis_tid)
 );

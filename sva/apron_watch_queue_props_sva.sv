@@ -1,7 +1,8 @@
 // Bound checker of apron_watch_queue's proved properties (formal/apron_watch_queue_fv.sv proves
-// them unbounded): sync, the in-flight count and its saturation, the stored count never over
-// INFLIGHT_MAX, the overflow and paused rule, head, retire and underrun, and order, checked here
-// on every stored pc against a model of doc/watch.rst, "The retire-PC queue".
+// them unbounded): sync cycles (each starts from the empty state), the in-flight count and its
+// saturation, the stored count never over INFLIGHT_MAX, the overflow and paused rule, head,
+// retire and underrun, and order, checked here on every stored pc against a model of
+// doc/watch.rst, "The retire-PC queue" and "Sync cycles".
 module apron_watch_queue_props_sva #(
     parameter integer XLEN         = 32,
     parameter integer INFLIGHT_MAX = 4
@@ -32,12 +33,15 @@ module apron_watch_queue_props_sva #(
   int model_inflight;
   logic [XLEN-1:0] model_stored[$];
 
+  // The state the cycle starts from: the empty state in a sync cycle.
+  wire start_paused = model_paused && !cap_pipe_empty;
+  wire [31:0] start_inflight = cap_pipe_empty ? 0 : model_inflight;
   wire follow = model_synced || cap_pipe_empty;
   wire issue = follow && cap_decode_fire;
   wire complete = follow && cap_exec_fire;
-  wire empty_at_start = model_inflight == 0;
-  wire overflow_now = issue && !complete && !model_paused && model_inflight == INFLIGHT_MAX;
-  wire store_issue = issue && !model_paused && !overflow_now;
+  wire empty_at_start = start_inflight == 0;
+  wire overflow_now = issue && !complete && !start_paused && start_inflight == INFLIGHT_MAX;
+  wire store_issue = issue && !start_paused && !overflow_now;
   wire issue_is_head = store_issue && empty_at_start;
   wire underrun_now = complete && empty_at_start && !issue;
   logic stored_any;
@@ -45,7 +49,7 @@ module apron_watch_queue_props_sva #(
   logic [XLEN-1:0] head_expected;
 
   always_comb begin
-    stored_any    = model_stored.size() != 0;
+    stored_any    = !cap_pipe_empty && model_stored.size() != 0;
     head_now      = stored_any || issue_is_head;
     head_expected = stored_any ? model_stored[0] : cap_decode_pc;
   end
@@ -53,7 +57,7 @@ module apron_watch_queue_props_sva #(
   always_ff @(posedge clk) begin
     int held;
     int inflight_after;
-    held = model_stored.size();
+    held = cap_pipe_empty ? 0 : model_stored.size();
     if (!rst_n) begin
       model_valid <= 1'b1;
       model_synced <= 1'b0;
@@ -61,15 +65,16 @@ module apron_watch_queue_props_sva #(
       model_inflight <= 0;
       model_stored.delete();
     end else if (model_valid) begin
-      inflight_after = model_inflight;
+      inflight_after = start_inflight;
       if (issue && !complete)
-        inflight_after = (model_inflight == CountSat) ? CountSat : model_inflight + 1;
-      else if (complete && !issue && !empty_at_start) inflight_after = model_inflight - 1;
+        inflight_after = (start_inflight == CountSat) ? CountSat : start_inflight + 1;
+      else if (complete && !issue && !empty_at_start) inflight_after = start_inflight - 1;
       model_synced   <= model_synced || cap_pipe_empty;
-      model_paused   <= (model_paused || overflow_now) && inflight_after != 0;
+      model_paused   <= (start_paused || overflow_now) && inflight_after != 0;
       model_inflight <= inflight_after;
-      // Completions remove stored entries first; an issue completing in its own cycle is
-      // never held.
+      // A sync cycle drops every entry held; completions remove stored entries first; an
+      // issue completing in its own cycle is never held.
+      if (cap_pipe_empty) model_stored.delete();
       if (complete && held != 0) void'(model_stored.pop_front());
       if (store_issue && !(complete && held == 0 && issue_is_head))
         model_stored.push_back(cap_decode_pc);
@@ -94,7 +99,7 @@ module apron_watch_queue_props_sva #(
   else $error("watch queue: %0d entries stored", model_stored.size());
 
   a_props_paused_has_inflight :
-  assert property (@(posedge clk) model_valid && model_paused |-> !empty_at_start)
+  assert property (@(posedge clk) model_valid && model_paused |-> model_inflight != 0)
   else $error("watch queue: paused with nothing in flight");
 
   // ------------------------------------------------------------------ this cycle's outputs
@@ -120,7 +125,7 @@ module apron_watch_queue_props_sva #(
   // Retire matching is off in the paused mode once the stored entries are gone.
   a_props_paused_unknown :
   assert property (@(posedge clk) disable iff (!rst_n)
-      model_valid && model_paused && !stored_any |-> !head_valid && !retire_valid)
+      model_valid && start_paused && !stored_any |-> !head_valid && !retire_valid)
   else $error("watch queue: a head in the paused mode with no entry stored");
 
   // Order: the head is the oldest stored pc, or the issue into an empty pipe.
@@ -128,6 +133,10 @@ module apron_watch_queue_props_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       model_valid && head_now |-> head_pc == head_expected)
   else $error("watch queue: head pc %h, expected %h", head_pc, head_expected);
+
+  // A sync cycle ending the paused mode (doc/watch.rst, "Sync cycles").
+  c_props_sync_ends_paused :
+  cover property (@(posedge clk) disable iff (!rst_n) model_valid && model_paused && cap_pipe_empty);
 
 endmodule
 
