@@ -168,6 +168,24 @@ point                                 reached by
                                       program, FROZEN 65535 active cycles later
 ====================================  =========================================================
 
+Companion blocks
+================
+
+Two points of the companions' proved-property checkers, also listed in
+``coverage/cover_points.txt`` (their files hold no other point):
+
+======================================  ======================================================
+point                                   reached by
+======================================  ======================================================
+``c_props_sync_ends_paused``            a sync cycle (``pipe_empty``) in the watch queue's
+(``apron_watch_queue_props_sva``)       paused mode: ``unit/watch_queue/*`` (directed and
+                                        random), the watch ``directed`` runs (``dir_sync``)
+``c_props_idle_close``                  a run closed by RUN_IDLE with no other input waiting
+(``apron_funnel_arbiter_props_sva``)    and its input enabled: ``unit/funnel_arbiter/*``
+                                        (RUN_IDLE 0, 1, 2, 3 .. 42, 256 and changes), the
+                                        funnel ``directed`` runs (``directed_idle``)
+======================================  ======================================================
+
 Points not reached
 ==================
 
