@@ -98,7 +98,7 @@ test: $(TEST_RESULTS)
 # configurations: parameters as -GNAME=VALUE, commas between the parameters of one. lint and
 # elab take each configuration; each illegal one must fail to elaborate on the missing module
 # apron_illegal_parameter_combination.
-BLOCKS := trace funnel watch
+BLOCKS := trace funnel watch jtag
 trace_TOP     := apron_trace
 trace_CONFIGS := -GXLEN=32 -GSB_SIZE=1,-GFIFO_DEPTH=4 \
   -GXLEN=64,-GSB_SIZE=8,-GFIFO_DEPTH=32,-GTDATA_WIDTH=256 -GEXT_TIMEBASE=1 \
@@ -119,6 +119,33 @@ watch_CONFIGS := -GNUM_CMP=4 \
   -GXLEN=64,-GNUM_CMP=1,-GINFLIGHT_MAX=1,-GEXT_TIMEBASE=1 -GXLEN=64,-GNUM_CMP=1,-GINFLIGHT_MAX=8,-GEXT_TIMEBASE=0 \
   -GXLEN=64,-GNUM_CMP=8,-GINFLIGHT_MAX=1,-GEXT_TIMEBASE=0 -GXLEN=64,-GNUM_CMP=8,-GINFLIGHT_MAX=8,-GEXT_TIMEBASE=1
 watch_ILLEGAL := -GXLEN=48 -GNUM_CMP=0 -GNUM_CMP=9 -GINFLIGHT_MAX=0 -GINFLIGHT_MAX=9 -GEXT_TIMEBASE=2
+# JTAG run control: the default and the corners of ADDR_W and NUM_TRIG
+jtag_TOP     := apron_jtag
+jtag_CONFIGS := -GADDR_W=32 -GADDR_W=64,-GNUM_TRIG=8 -GADDR_W=32,-GNUM_TRIG=1 \
+  -GADDR_W=64,-GNUM_TRIG=1,-GIDCODE=1
+jtag_ILLEGAL := -GADDR_W=48 -GNUM_TRIG=0 -GNUM_TRIG=9 -GIDCODE=2 -GIDCODE=255
+# Blocks with two clock domains: the clocks, the ports of the first clock's domain (every other
+# port but the clocks is the second's) and the synchronizer wrappers, the only cells allowed to
+# join the domains. elab's crossing check keeps the wrappers as hierarchy, removes them, and
+# fails if a flop or an output of one domain is in the fan-out cone of a flop or an input of
+# the other, or if a flop is clocked by neither clock.
+CDC_BLOCKS    := jtag
+jtag_CLOCKS   := tck clk
+jtag_PORTS_A  := tms tdi trst_n tdo tdo_en
+jtag_WRAPPERS := apron_sync_bit apron_sync_handshake
+cdc_script = hierarchy -check -top $($(1)_TOP); \
+  setattr -mod -set keep_hierarchy 1 $(foreach wrapper,$($(1)_WRAPPERS),*$(wrapper)*); proc; flatten; opt_clean; \
+  select -assert-min 1 $($(1)_TOP)/t:*$(lastword $($(1)_WRAPPERS))*; \
+  delete $(foreach wrapper,$($(1)_WRAPPERS),$($(1)_TOP)/t:*$(wrapper)*); cd $($(1)_TOP); select -assert-none t:*dff* t:\$$dff %d; \
+  select -set a_ffs w:$(firstword $($(1)_CLOCKS)) %co1:+[CLK] t:\$$dff %i; \
+  select -set b_ffs w:$(lastword $($(1)_CLOCKS)) %co1:+[CLK] t:\$$dff %i; \
+  select -assert-min 1 @a_ffs; select -assert-min 1 @b_ffs; select -assert-none t:\$$dff @a_ffs %d @b_ffs %d; \
+  select -set a_ports $(foreach port,$($(1)_PORTS_A),w:$(port)); \
+  select -set a_in @a_ports i:* %i; select -set a_out @a_ports o:* %i; \
+  select -set b_in i:* @a_ports %d $(foreach clock,$($(1)_CLOCKS),w:$(clock) %d); select -set b_out o:* @a_ports %d; \
+  select -set a_cone @a_ffs %co1 @a_in %u %co*:-\$$dff[Q]; select -set b_cone @b_ffs %co1 @b_in %u %co*:-\$$dff[Q]; \
+  select -assert-none @a_cone @b_ffs %i; select -assert-none @b_cone @a_ffs %i; \
+  select -assert-none @a_cone @b_out %i; select -assert-none @b_cone @a_out %i
 block_files = $(shell grep -E '^rtl/.*\.v$$' rtl/$($(1)_TOP).f)
 
 # Testbench tops that are not unit tests (those come from their .f files): top, then sources,
@@ -185,6 +212,14 @@ elab:
 	    echo "elab: the illegal configuration elaborated"; exit 1; \
 	  fi; \
 	  grep -q apron_illegal_parameter_combination $$log || { echo "elab: it failed for another reason: $$log"; exit 1; }; \
+	done;) \
+	$(foreach block,$(CDC_BLOCKS),for config in $($(block)_CONFIGS); do \
+	  params="$$(echo $$config | sed 's/-G\([A-Z_0-9]*\)=/-set \1 /g' | tr ',' ' ')"; \
+	  log=$(LOGS)/elab/$($(block)_TOP)_cdc_$$(echo $$config | tr -c 'A-Za-z0-9\n' '_').log; \
+	  echo "elab: $($(block)_TOP) $$params: clock-domain crossings only through $($(block)_WRAPPERS)"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $$log -p "read_verilog -Irtl $(call block_files,$(block)); \
+	    chparam $$params $($(block)_TOP); $(call cdc_script,$(block))" \
+	    || { echo "elab: a clock-domain crossing outside the wrappers, see $$log"; exit 1; }; \
 	done;) \
 	echo "elab: clean"
 

@@ -1,0 +1,67 @@
+// Bound checker of apron_sync_handshake: the held word is stable while its request is
+// pending, the request toggles only on an accepted send, and the destination takes each
+// word once, equal to the held word, announcing it with a one-cycle dst_valid.
+module apron_sync_handshake_sva #(
+    parameter integer WIDTH = 8
+) (
+    input wire             src_clk,
+    input wire             src_rst_n,
+    input wire             src_busy,
+    input wire             send_now,
+    input wire             req_reg,
+    input wire [WIDTH-1:0] held_reg,
+    input wire             dst_clk,
+    input wire             dst_rst_n,
+    input wire             take_now,
+    input wire             seen_reg,
+    input wire             req_sync,
+    input wire             dst_valid,
+    input wire [WIDTH-1:0] dst_word
+);
+
+  // Each side's registers are defined from its first reset on; before it nothing is checked.
+  bit src_was_reset = 1'b0;
+  bit dst_was_reset = 1'b0;
+  always @(posedge src_clk) if (!src_rst_n) src_was_reset <= 1'b1;
+  always @(posedge dst_clk) if (!dst_rst_n) dst_was_reset <= 1'b1;
+  wire src_off = !src_rst_n || !src_was_reset;
+  wire dst_off = !dst_rst_n || !dst_was_reset;
+
+  a_held_word_stable :
+  assert property (@(posedge src_clk) disable iff (src_off) src_busy |=> $stable(held_reg))
+  else $error("sync_handshake: held word changed while its request was pending");
+
+  a_request_only_on_send :
+  assert property (@(posedge src_clk) disable iff (src_off) !send_now |=> $stable(req_reg))
+  else $error("sync_handshake: request toggled without a send");
+
+  a_no_send_while_busy :
+  assert property (@(posedge src_clk) disable iff (src_off) send_now |-> !src_busy)
+  else $error("sync_handshake: send accepted while busy");
+
+  // A take happens only on a new toggle, so the word taken is the one held for it.
+  a_take_only_new :
+  assert property (@(posedge dst_clk) disable iff (dst_off) take_now |-> req_sync != seen_reg)
+  else $error("sync_handshake: take without a new request");
+
+  a_taken_word_is_held :
+  assert property (@(posedge dst_clk) disable iff (dst_off || !src_was_reset) take_now |=> dst_word == $past(
+      held_reg
+  ))
+  else $error("sync_handshake: taken word differs from the held word");
+
+  // The take of the previous edge, none across a reset edge, as dst_valid must show it.
+  bit take_before = 1'b0;
+  always @(posedge dst_clk) take_before <= dst_rst_n && take_now;
+
+  a_valid_one_cycle_per_take :
+  assert property (@(posedge dst_clk) disable iff (dst_off) dst_valid == take_before)
+  else $error("sync_handshake: dst_valid %b without its take", dst_valid);
+
+  a_word_stable_between_takes :
+  assert property (@(posedge dst_clk) disable iff (dst_off) !take_now |=> $stable(dst_word))
+  else $error("sync_handshake: dst_word changed without a take");
+
+endmodule
+
+bind apron_sync_handshake apron_sync_handshake_sva #(.WIDTH(WIDTH)) u_sync_handshake_sva (.*);
