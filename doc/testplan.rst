@@ -168,6 +168,51 @@ point                                 reached by
                                       program, FROZEN 65535 active cycles later
 ====================================  =========================================================
 
+JTAG run control
+================
+
+Points of ``sva/apron_jtag_cover.sv``, bound to ``apron_jtag`` and judged from its ports
+only: the checker follows the TAP with its own state table from ``tck``, ``tms`` and
+``trst_n`` (known from the first ``trst_n`` edge or five TMS-high edges, so the random
+initial state reaches nothing), and reads the fields of each capture from ``tdo`` and of
+each update from ``tdi``. Top-level runs are those of ``tests/jtag/jtag.mk``
+(``directed_fast``, ``directed_slow``, ``random_*``).
+
+================================  ===========================================  ====================
+point                             case                                         reached by
+================================  ===========================================  ====================
+``c_tap_<state>``                 each of the sixteen TAP states, e.g.         every top-level run
+                                  ``c_tap_pause_dr``, ``c_tap_exit2_ir``
+``c_ir_idcode``, ``_control``,    an Update-IR to each instruction, to         ``directed_*`` (all
+``_bus``, ``_runctl``,            all-ones, and to an unused code              32 codes), ``random_*``
+``_bypass``, ``_unused``
+``c_bus_busy``                    a BUS capture with BUSY                      every top-level run
+``c_busy_sticky``                 a CONTROL capture with BUSY_STICKY (a BUS    ``directed_*``,
+                                  update refused while an access is held)      ``random_*``
+``c_bus_slverr_read``,            SLVERR from the watch unit (unmapped,        ``directed_*``,
+``c_bus_slverr_write``            read-only, enabled comparator)               ``random_*``
+``c_bus_decerr_read``,            DECERR from the bench's error slave (no      ``directed_*``,
+``c_bus_decerr_write``            slave at the address)                        ``random_*``
+``c_halt_debugger``, ``_step``,   a RUNCTL capture with each CAUSE             ``directed_*``,
+``_trigger``, ``_core``                                                        ``random_*``
+``c_trigger_to_halt_req``         a ``trig_in`` cycle followed by              ``directed_*``,
+                                  ``halt_req`` rising                          ``random_*``
+``c_step_1``, ``c_step_n``        a STEP update with count 1, and above 1      ``directed_*``
+``c_resume_wait``                 ``resume_req`` high with ``halted`` high     every top-level run
+``c_clk_reset_in_operation``      ``rst_n`` falls with a bus access or a core  ``directed_*``,
+                                  request in progress                          ``random_*``
+``c_tap_reset_by_trst``           ``trst_n`` low at a TCK edge outside         ``directed_*``,
+                                  Test-Logic-Reset                             ``random_*``
+``c_tap_reset_by_tms``            TMS high into Test-Logic-Reset               ``directed_*``,
+                                                                               ``random_*``
+================================  ===========================================  ====================
+
+The unit benches count their own cases and fail when one is missing: every TAP state left
+with each TMS value at least 20 times and IR updates (``unit/jtag_tap/table``); every halt
+cause, each trigger index, step 1 and N, every run-control state and resets
+(``unit/jtag_runctl/n8``); words each way at random clock ratios, sends while busy, resets
+and bit changes each way (``unit/sync_handshake/ratios``).
+
 Points not reached
 ==================
 

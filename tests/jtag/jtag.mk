@@ -1,0 +1,85 @@
+# apron_jtag top-level tests: one Verilator build under $(BUILD)/jtag/default/ and several runs of it
+# (directed and random, at TCK from clk/4 to slower, random phases), each writing
+# $(RESULTS)/jtag/<name>.result and its log in $(LOGS)/jtag/<name>.log. `make jtag-long` runs
+# longer random runs outside `make test`. Included by the main Makefile.
+
+JTAG_DIR      := tests/jtag
+JTAG_BUILD    := $(BUILD)/jtag
+JTAG_TIMEOUT  ?= 300
+JTAG_RTL      := $(sort $(shell grep -hE '^rtl/.*\.v$$' rtl/apron_jtag.f rtl/apron_watch.f 2>/dev/null))
+JTAG_SVA      := $(sort $(wildcard sva/apron_jtag*.sv sva/apron_sync_handshake*_sva.sv \
+                   sva/apron_watch*_sva.sv sva/apron_axil_slave*_sva.sv))
+JTAG_TB_SV    := $(JTAG_DIR)/jtag_tb_pkg.sv $(JTAG_DIR)/jtag_ref_pkg.sv $(JTAG_DIR)/jtag_tb_if.sv \
+                 $(JTAG_DIR)/jtag_tb_driver.sv $(JTAG_DIR)/jtag_tb_core.sv $(JTAG_DIR)/tb_jtag.sv
+# Unoptimised, the build takes a third of the time of -O1 and each run a few seconds more.
+JTAG_VFLAGS   := --build-jobs 4 --timescale 1ps/1ps -Wno-ZERODLY -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+
+# Parameter sets: the default in `make test`; the wide one (ADDR_W 64, NUM_TRIG 8, another
+# IDCODE) in `make jtag-long` only, to keep `make test` to one build.
+JTAG_PARAMS_default :=
+JTAG_PARAMS_wide    := -GADDR_W=64 -GNUM_TRIG=8 -GIDCODE=1522273795
+
+# The build always leaves a status file, so that every run can write its result.
+$(JTAG_BUILD)/%/build.status: $(JTAG_RTL) $(JTAG_SVA) $(JTAG_TB_SV) $(JTAG_DIR)/jtag.mk
+	@mkdir -p $(@D)/obj
+	@log=$(@D)/build.log; rm -f $@ $(@D)/Vtb_jtag; \
+	if $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(JTAG_VFLAGS) $(JTAG_PARAMS_$*) --top-module tb_jtag -Mdir $(@D)/obj \
+	     -o Vtb_jtag $(JTAG_RTL) $(JTAG_SVA) $(JTAG_TB_SV) > $$log 2>&1 \
+	   && cp $(@D)/obj/Vtb_jtag $(@D)/Vtb_jtag && rm -rf $(@D)/obj; then \
+	  echo PASS > $@; \
+	else \
+	  echo FAIL > $@; \
+	fi; \
+	echo "jtag build $*: $$(cat $@)"
+
+# $(call jtag_test,name,plusargs,seed[,config]): a run in `make test`; jtag_long_test: one
+# outside it
+define jtag_run_rule
+$(RESULTS)/jtag/$(1).result: $(JTAG_BUILD)/$(4)/build.status
+	@mkdir -p $$(@D) $(LOGS)/jtag
+	@log=$(LOGS)/jtag/$(1).log; \
+	if [ "$$$$(cat $(JTAG_BUILD)/$(4)/build.status)" != PASS ]; then \
+	  cp $(JTAG_BUILD)/$(4)/build.log $$$$log 2>/dev/null; echo "FAIL build error" > $$@; \
+	elif timeout $(JTAG_TIMEOUT) $(JTAG_BUILD)/$(4)/Vtb_jtag +verilator+rand+reset+2 \
+	       +verilator+coverage+file+$$(@:.result=.dat) +verilator+seed+$(3) $(2) > $$$$log 2>&1 \
+	     && grep -q "TEST PASSED" $$$$log; then \
+	  echo PASS > $$@; \
+	else \
+	  echo "FAIL run (exit, time-out or no TEST PASSED)" > $$@; \
+	fi; \
+	echo "$$$$(cut -d' ' -f1 $$@) jtag/$(1)"
+endef
+define jtag_test
+TEST_RESULTS += $(RESULTS)/jtag/$(1).result
+$(eval $(call jtag_run_rule,$(1),$(2),$(3),default))
+endef
+define jtag_long_test
+JTAG_LONG_RESULTS += $(RESULTS)/jtag/$(1).result
+$(eval $(call jtag_run_rule,$(1),$(2),$(3),$(4)))
+endef
+
+# TCK half periods in ps (clk is 25 ns): 25000 is TCK = clk/4, the specification's fastest.
+$(eval $(call jtag_test,directed_fast,+test=directed +seed=11 +tck_half_min=25000 +tck_half_max=27000,11))
+$(eval $(call jtag_test,directed_slow,+test=directed +seed=12 +tck_half_min=37000 +tck_half_max=90000 +halt_lat=20,12))
+$(eval $(call jtag_test,random_fast,+test=random +seed=21 +ops=250 +tck_half_min=25000 +tck_half_max=30000,21))
+$(eval $(call jtag_test,random_mixed,+test=random +seed=22 +ops=250 +tck_half_min=25000 +tck_half_max=70000 +halt_lat=12,22))
+$(eval $(call jtag_test,random_slow,+test=random +seed=23 +ops=200 +tck_half_min=60000 +tck_half_max=160000 +halt_lat=3,23))
+
+# Longer random runs, outside `make test`: make jtag-long
+JTAG_LONG_RESULTS :=
+JTAG_LONG_HALF_31 := 27000
+JTAG_LONG_HALF_32 := 40000
+JTAG_LONG_HALF_33 := 80000
+JTAG_LONG_HALF_34 := 160000
+$(foreach seed,31 32 33 34,$(eval $(call jtag_long_test,long_$(seed),\
+  +test=random +seed=$(seed) +ops=3000 +tck_half_min=25000 +tck_half_max=$(JTAG_LONG_HALF_$(seed)) \
+  +halt_lat=$(seed) +time_limit_us=2000000,$(seed),default)))
+$(eval $(call jtag_long_test,wide_directed,+test=directed +seed=41 +tck_half_min=25000 +tck_half_max=60000,41,wide))
+$(foreach seed,42 43,$(eval $(call jtag_long_test,wide_$(seed),\
+  +test=random +seed=$(seed) +ops=2000 +tck_half_min=25000 +tck_half_max=90000 +halt_lat=9 \
+  +time_limit_us=2000000,$(seed),wide)))
+
+.PHONY: jtag jtag-long
+jtag: $(filter $(RESULTS)/jtag/%,$(TEST_RESULTS))
+jtag-long: JTAG_TIMEOUT = 3000
+jtag-long: $(JTAG_LONG_RESULTS)
