@@ -93,9 +93,10 @@ cycle            what happens
 ===============  =================================================================
 
 The delay line is SKEW register stages on every primary pin (tap and aux). SKEW = 0 is no
-stage. Then one capture register stage takes both sides. Valid bits, fire bits and
-``pipe_empty`` reset to 0 in the delay line and the capture stage; data fields are not
-reset.
+stage. Then one capture register stage takes both sides. The ten one-bit fields of
+captured-bundle word 0 (valids and fires, their qualifiers ``exec_kill``,
+``exec_redirect`` and ``dmem_write``, and ``pipe_empty``) reset to 0 in the delay line and
+the capture stage; the other fields are not reset.
 
 The *time* of a cycle is a 64-bit count of cycles since reset (0 in the first cycle after
 reset). The *line-full* condition holds in a cycle from SKEW + 1 cycles after reset on:
@@ -137,8 +138,8 @@ code      state   meaning
 The state resets to OFF and CTRL.ENABLE resets to 1, so the pair is checked from the first
 program with no software. A capture cycle is *active* when the state is ARMED, or when the
 state is WAIT, CTRL.ENABLE is 1, line-full holds and both captured ``pipe_empty`` bits are
-high: that is the *arming cycle*, itself compared, and the state is ARMED from the next
-cycle. CTRL.ENABLE = 0 moves any state to OFF at the end of the cycle (an ARMED cycle is
+high (as captured: a self-test inversion never arms or holds off arming): that is the
+*arming cycle*, itself compared, and the state is ARMED from the next cycle. CTRL.ENABLE = 0 moves any state to OFF at the end of the cycle (an ARMED cycle is
 compared even if ENABLE was just cleared); ENABLE = 1 from OFF moves to WAIT. Mismatches
 are raised only in active cycles.
 
@@ -239,7 +240,8 @@ word   fields
 
 At XLEN 32 the [63:32] words and aux bits at or above AUX_W read 0; they stay mapped.
 64-bit reads: a read of CAP_CYCLE_LO or CYCLE_LO returns the live low half and stores the
-high half, which the HI read returns, as in the watch unit.
+high half, which the HI read returns (zero after reset), as in the watch unit. The stored
+half is the read's, not a capture field: CTRL.CLEAR_CAPTURE leaves it.
 
 Bus errors (SLVERR, no side effect, read data zero for a read): an unmapped address (any
 gap, a COUNT or capture word beyond the last); a write to a read-only register; a write to
@@ -253,17 +255,32 @@ Unit interfaces
 
 Every unit with state has ``clk`` and ``rst_n``.
 
+A side's *bundle* is 448 bits in the layout of the captured-bundle words above: word *w*
+at bits [32 *w* +: 32], every field narrower than its place zero-extended (at XLEN 32 the
+high PC and data words, above AUX_W the aux bits, above EPOCH_W the epoch bits). The
+layout is fixed at every parameter set, so the compare and the capture words need no
+parameters; the constant padding costs no register after synthesis.
+
+``apron_lockstep_pack`` (XLEN, EPOCH_W, AUX_W), combinational, one per side: inputs the
+side's tap pins (``tap_*``, without the side prefix), ``aux_valid`` and ``aux``; output
+``bundle[447:0]``.
+
 ``apron_lockstep_delay`` (WIDTH, CTRL_W, STAGES): STAGES register stages on a WIDTH-bit
 bundle whose low CTRL_W bits are reset to 0 and whose other bits are not; STAGES = 0 is a
-wire. Used for the delay line and, with STAGES = 1, for each side's capture stage.
+wire. Used with WIDTH 448 and CTRL_W 10 for the delay line (STAGES = SKEW) and, with
+STAGES = 1, for each side's capture stage.
 
-``apron_lockstep_cmp`` (XLEN, EPOCH_W, AUX_W), combinational: inputs both captured
-bundles, ``group_en[6:0]``, ``active``, ``inject_valid`` and ``inject_group[2:0]``;
-outputs ``mismatch[6:0]`` (enabled groups in an active cycle, injection applied).
+``apron_lockstep_cmp``, combinational: inputs both captured bundles (``pri_bundle``,
+``shd_bundle``), ``group_en[6:0]``, ``active``, ``inject_valid`` and
+``inject_group[2:0]``; output ``mismatch[6:0]`` (enabled groups in an active cycle,
+injection applied).
 
 ``apron_lockstep_regs`` (XLEN, EPOCH_W, SKEW, AUX_W): the register map behind
 ``apron_axil_slave``'s one-cycle register bus, arming, line-full, the self-test, sticky
-bits, counters, capture, IRQ, the error pair and the outputs.
+bits, counters, capture, IRQ, the error pair and the outputs. Inputs the register bus,
+both captured bundles (``pri_cap``, ``shd_cap``, the shadow's without the inversion) and
+``mismatch``; outputs ``group_en``, ``active``, ``inject_valid``, ``inject_group`` (to
+the compare), ``mismatch_pulse``, ``lockstep_err``, ``irq`` and ``trigger``.
 
 Verification
 ============
