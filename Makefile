@@ -98,7 +98,7 @@ test: $(TEST_RESULTS)
 # configurations: parameters as -GNAME=VALUE, commas between the parameters of one. lint and
 # elab take each configuration; each illegal one must fail to elaborate on the missing module
 # apron_illegal_parameter_combination.
-BLOCKS := trace funnel watch
+BLOCKS := trace funnel watch lockstep
 trace_TOP     := apron_trace
 trace_CONFIGS := -GXLEN=32 -GSB_SIZE=1,-GFIFO_DEPTH=4 \
   -GXLEN=64,-GSB_SIZE=8,-GFIFO_DEPTH=32,-GTDATA_WIDTH=256 -GEXT_TIMEBASE=1 \
@@ -119,6 +119,12 @@ watch_CONFIGS := -GNUM_CMP=4 \
   -GXLEN=64,-GNUM_CMP=1,-GINFLIGHT_MAX=1,-GEXT_TIMEBASE=1 -GXLEN=64,-GNUM_CMP=1,-GINFLIGHT_MAX=8,-GEXT_TIMEBASE=0 \
   -GXLEN=64,-GNUM_CMP=8,-GINFLIGHT_MAX=1,-GEXT_TIMEBASE=0 -GXLEN=64,-GNUM_CMP=8,-GINFLIGHT_MAX=8,-GEXT_TIMEBASE=1
 watch_ILLEGAL := -GXLEN=48 -GNUM_CMP=0 -GNUM_CMP=9 -GINFLIGHT_MAX=0 -GINFLIGHT_MAX=9 -GEXT_TIMEBASE=2
+# the lockstep comparator: the default and the corners of SKEW (0, 3), XLEN and AUX_W (1, 128)
+lockstep_TOP     := apron_lockstep
+lockstep_CONFIGS := -GSKEW=2 \
+  -GXLEN=32,-GEPOCH_W=1,-GSKEW=0,-GAUX_W=1 -GXLEN=32,-GEPOCH_W=4,-GSKEW=3,-GAUX_W=128 \
+  -GXLEN=64,-GEPOCH_W=4,-GSKEW=0,-GAUX_W=128 -GXLEN=64,-GEPOCH_W=1,-GSKEW=3,-GAUX_W=1
+lockstep_ILLEGAL := -GXLEN=48 -GEPOCH_W=0 -GEPOCH_W=5 -GSKEW=4 -GAUX_W=0 -GAUX_W=129
 block_files = $(shell grep -E '^rtl/.*\.v$$' rtl/$($(1)_TOP).f)
 
 # Testbench tops that are not unit tests (those come from their .f files): top, then sources,
