@@ -42,6 +42,7 @@ include flow/flow.mk
 include tests/iss/iss.mk
 include tests/funnel/funnel.mk
 include tests/watch/watch.mk
+include tests/lockstep/lockstep.mk
 include coverage/coverage.mk
 
 # The core model's own self-test (every program, both pipelines, every fault kind).
@@ -135,7 +136,8 @@ space := $(empty) $(empty)
 LINT_TBS := tb_top,$(subst $(space),$(comma),$(wildcard tests/tb/*.sv)) \
   tb_funnel,$(subst $(space),$(comma),$(FUNNEL_TB_SV)) tb_funnel_system,$(FUNNEL_DIR)/tb_funnel_system.sv \
   tb_watch,$(WATCH_DIR)/tb_watch.sv tb_watch_system,$(WATCH_DIR)/tb_watch_system.sv \
-  tb_watch_strobes,$(WATCH_DIR)/tb_watch_strobes.sv
+  tb_watch_strobes,$(WATCH_DIR)/tb_watch_strobes.sv \
+  tb_lockstep,$(LOCK_DIR)/tb_lockstep.sv
 
 lint:
 	@set -e; \

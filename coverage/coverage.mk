@@ -22,7 +22,7 @@ COV_PYTHON      ?= python3
 COV_UNIT_RESULTS := $(patsubst tests/unit/%.f,$(RESULTS)/unit/%.result,$(sort $(wildcard tests/unit/*/*.f)))
 # The detection table is a summary of injection runs, not a simulation: it has no coverage file.
 COV_TB_RESULTS   := $(filter-out $(TB_DETECT_TABLE),\
-                      $(filter $(RESULTS)/tb/% $(RESULTS)/funnel/% $(RESULTS)/watch/%,$(TEST_RESULTS)))
+                      $(filter $(RESULTS)/tb/% $(RESULTS)/funnel/% $(RESULTS)/watch/% $(RESULTS)/lockstep/%,$(TEST_RESULTS)))
 COV_RESULTS      := $(COV_UNIT_RESULTS) $(COV_TB_RESULTS)
 
 # Every run must pass and leave its coverage file; the report is written either way.

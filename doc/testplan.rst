@@ -168,6 +168,65 @@ point                                 reached by
                                       program, FROZEN 65535 active cycles later
 ====================================  =========================================================
 
+Lockstep comparator
+===================
+
+Points of ``sva/apron_lockstep_cover.sv``, bound to ``apron_lockstep_regs`` and written on
+its ports only. A *core mismatch* is a bit of the compare's mismatch vector that is not the
+self-test's own injected group. Runs are those of ``tests/lockstep/lockstep.mk`` at both
+parameter sets (``x32_s0_a1``: XLEN 32, EPOCH_W 1, SKEW 0, AUX_W 1; ``x64_s3_a128``: XLEN 64,
+EPOCH_W 4, SKEW 3, AUX_W 128); the unit tests ``lockstep_delay`` (STAGES 0 to 3 side by side)
+and ``lockstep_cmp`` check the delay line and the group compare alone.
+
+==================================  ==============================================  ========================
+point                               case                                            reached by
+==================================  ==============================================  ========================
+``c_mismatch_<group>``              a core mismatch of FETCH, ISSUE, EXEC, WB,      ``faults``, ``races``,
+                                    DMEM, EMPTY or AUX; 7 points                    ``reset_ops``
+``c_mismatch_two_groups``           core mismatches of two groups in one cycle      ``races``
+``c_selftest_pass``                 the injection makes the group under test        every run
+                                    mismatch
+``c_selftest_fail``                 it does not: a disabled group, or shadow pins   ``faults``, ``directed``
+                                    that differ on the inverted bit
+``c_selftest_with_core_error``      an injection cycle with a core error of         ``races``
+                                    another group
+``c_arming``                        the first active cycle after OFF or WAIT        every run
+``c_slverr_unmapped_read``          read of a gap or a word beyond the last         ``directed``, every run
+``c_slverr_unmapped_write``         write to a gap or a word beyond the last        ``directed``, every run
+``c_slverr_read_only``              write to a read-only register                   ``directed``, every run
+``c_slverr_mode_enabled``           MODE write while CTRL.ENABLE is 1               ``directed``, every run
+``c_slverr_group_en_enabled``       GROUP_EN write while CTRL.ENABLE is 1           ``directed``, every run
+``c_slverr_selftest_group7``        SELFTEST write with GROUP 7 after the strobes   ``directed``, every run
+``c_error_pair_set``                ``lockstep_err`` reads 10                       ``faults``, MODE.ST_ERR
+``c_error_pair_cleared``            10 back to 01 by CTRL.CLEAR_ERR                 ``faults``, ``races``
+``c_irq``                           ``irq`` high                                    every run
+``c_capture_trigger``               ``trigger`` after a capture                     ``faults``, ``races``
+==================================  ==============================================  ========================
+
+What each run checks, beside the points: a reference written from the specification
+predicts ``mismatch_pulse``, ``lockstep_err``, ``irq`` and ``trigger`` every cycle, and
+every bus response and read value (STATUS, counters, sticky bits, the capture words); the
+bench replays one core-model trace on both sides, the shadow SKEW cycles behind.
+
+=============  ===================================================================================
+run            stimulus
+=============  ===================================================================================
+directed       every SLVERR case with its OKAY neighbours (strobes, ``addr[1:0]``), the constant
+               registers, ENABLE and the pulses on their own strobes, a self-test started while
+               disabled and a second start with another group ignored while it is pending;
+               then random faults and self-tests (back-to-back starts into the judging cycle)
+faults         random single-bit and field faults in either side at random cycles and groups,
+               self-tests (some forced to fail), reconfigurations with random GROUP_EN and MODE
+clean          25 runs of a program with random payloads under low valids on both sides and
+               self-tests: no core error may be raised
+reset_ops      resets in operation (at least 3), slow bus responses, more bad accesses
+races          a fault in a quarter of the cycles with frequent clears: core errors in the cycle
+               of each clear (capture, counters, sticky, IRQ_STATUS, error pair), at least 3 each
+=============  ===================================================================================
+
+``make lockstep-long`` (outside ``make test``) runs four more programs 400 times each on
+both parameter sets with resets, and the default parameter set (SKEW 2, AUX_W 32).
+
 Points not reached
 ==================
 
