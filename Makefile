@@ -45,6 +45,7 @@ include tests/funnel/funnel.mk
 include tests/watch/watch.mk
 include tests/axi_check/axi_check.mk
 include tests/jtag/jtag.mk
+include tests/lockstep/lockstep.mk
 include coverage/coverage.mk
 
 # The core model's own self-test (every program, both pipelines, every fault kind).
@@ -101,7 +102,7 @@ test: $(TEST_RESULTS)
 # configurations: parameters as -GNAME=VALUE, commas between the parameters of one. lint and
 # elab take each configuration; each illegal one must fail to elaborate on the missing module
 # apron_illegal_parameter_combination.
-BLOCKS := trace funnel watch axi_check jtag
+BLOCKS := trace funnel watch axi_check jtag lockstep
 trace_TOP     := apron_trace
 trace_CONFIGS := -GXLEN=32 -GSB_SIZE=1,-GFIFO_DEPTH=4 \
   -GXLEN=64,-GSB_SIZE=8,-GFIFO_DEPTH=32,-GTDATA_WIDTH=256 -GEXT_TIMEBASE=1 \
@@ -158,6 +159,12 @@ cdc_script = hierarchy -check -top $($(1)_TOP); \
   select -set a_cone @a_ffs %co1 @a_in %u %co*:-\$$dff[Q]; select -set b_cone @b_ffs %co1 @b_in %u %co*:-\$$dff[Q]; \
   select -assert-none @a_cone @b_ffs %i; select -assert-none @b_cone @a_ffs %i; \
   select -assert-none @a_cone @b_out %i; select -assert-none @b_cone @a_out %i
+# the lockstep comparator: the default and the corners of SKEW (0, 3), XLEN and AUX_W (1, 128)
+lockstep_TOP     := apron_lockstep
+lockstep_CONFIGS := -GSKEW=2 \
+  -GXLEN=32,-GEPOCH_W=1,-GSKEW=0,-GAUX_W=1 -GXLEN=32,-GEPOCH_W=4,-GSKEW=3,-GAUX_W=128 \
+  -GXLEN=64,-GEPOCH_W=4,-GSKEW=0,-GAUX_W=128 -GXLEN=64,-GEPOCH_W=1,-GSKEW=3,-GAUX_W=1
+lockstep_ILLEGAL := -GXLEN=48 -GEPOCH_W=0 -GEPOCH_W=5 -GSKEW=4 -GAUX_W=0 -GAUX_W=129
 block_files = $(shell grep -E '^rtl/.*\.v$$' rtl/$($(1)_TOP).f)
 
 # Testbench tops that are not unit tests (those come from their .f files): top, then sources,
@@ -170,7 +177,8 @@ LINT_TBS := tb_top,$(subst $(space),$(comma),$(wildcard tests/tb/*.sv)) \
   tb_watch,$(WATCH_DIR)/tb_watch.sv tb_watch_system,$(WATCH_DIR)/tb_watch_system.sv \
   tb_watch_strobes,$(WATCH_DIR)/tb_watch_strobes.sv \
   tb_axi_check,$(subst $(space),$(comma),$(AXI_CHECK_TB_SV)) \
-  tb_jtag,$(subst $(space),$(comma),$(JTAG_TB_SV))
+  tb_jtag,$(subst $(space),$(comma),$(JTAG_TB_SV)) \
+  tb_lockstep,$(LOCK_DIR)/tb_lockstep.sv
 
 lint:
 	@set -e; \

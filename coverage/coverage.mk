@@ -18,11 +18,12 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COV_PYTHON      ?= python3
 
 # The runs: every unit test (the Makefile's list, by the same pattern) and every top-level run of
-# tests/tb/tb.mk, tests/funnel/funnel.mk and tests/watch/watch.mk (included before this file).
+# tests/tb/tb.mk and of each companion's tests/<block>/<block>.mk (included before this file).
 COV_UNIT_RESULTS := $(patsubst tests/unit/%.f,$(RESULTS)/unit/%.result,$(sort $(wildcard tests/unit/*/*.f)))
 # The detection table is a summary of injection runs, not a simulation: it has no coverage file.
 COV_TB_RESULTS   := $(filter-out $(TB_DETECT_TABLE),\
-                      $(filter $(RESULTS)/tb/% $(RESULTS)/funnel/% $(RESULTS)/watch/% $(RESULTS)/axi_check/% $(RESULTS)/jtag/%,$(TEST_RESULTS)))
+                      $(filter $(RESULTS)/tb/% $(RESULTS)/funnel/% $(RESULTS)/watch/% $(RESULTS)/axi_check/% $(RESULTS)/jtag/% \
+                        $(RESULTS)/lockstep/%,$(TEST_RESULTS)))
 COV_RESULTS      := $(COV_UNIT_RESULTS) $(COV_TB_RESULTS)
 
 # Every run must pass and leave its coverage file; the report is written either way.
