@@ -178,7 +178,8 @@ LINT_TBS := tb_top,$(subst $(space),$(comma),$(wildcard tests/tb/*.sv)) \
   tb_watch_strobes,$(WATCH_DIR)/tb_watch_strobes.sv \
   tb_axi_check,$(subst $(space),$(comma),$(AXI_CHECK_TB_SV)) \
   tb_jtag,$(subst $(space),$(comma),$(JTAG_TB_SV)) \
-  tb_lockstep,$(LOCK_DIR)/tb_lockstep.sv
+  tb_lockstep,$(LOCK_DIR)/tb_lockstep.sv \
+  tb_lockstep_jtag,$(subst $(space),$(comma),$(LOCK_SYS_TB_SV))
 
 lint:
 	@set -e; \

@@ -378,6 +378,15 @@ races          a fault in a quarter of the cycles with frequent clears: core err
 ``make lockstep-long`` (outside ``make test``) runs four more programs 400 times each on
 both parameter sets with resets, and the default parameter set (SKEW 2, AUX_W 32).
 
+The system runs ``system_faults_fast``, ``system_faults_mixed`` and ``system_clean``
+(``tests/lockstep/tb_lockstep_jtag.sv``, one build at SKEW 3) wire ``trigger`` to
+``trig_in[i]`` of ``apron_jtag`` (*i* from 1 to 3, the others masked and pulsed at random)
+and the register slave behind its AXI4-Lite master; a bit-banged debugger, TCK up to clk/4,
+sees three faults each halt the pair 3 cycles after the shadow drives the diverging point
+(trigger in *t* + 2, ``halt_req`` one cycle later), reads RUNCTL (halted, cause TRIGGER, the
+index, HALT_CYCLE) and the capture over the BUS DR, resumes and clears; the clean run never
+halts.
+
 Points not reached
 ==================
 

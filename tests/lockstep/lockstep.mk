@@ -81,6 +81,61 @@ $(eval $(call lock_config_tests,x64_s3_a128,2))
 .PHONY: lockstep
 lockstep: $(filter $(RESULTS)/lockstep/%,$(TEST_RESULTS))
 
+# ---- system test: the comparator's trigger on trig_in[1..3] of apron_jtag, its registers behind the
+# JTAG AXI4-Lite master, the JTAG tests' bit-banged debugger and halt responder. One build (SKEW 3,
+# clk/4 TCK at the fastest), runs writing $(RESULTS)/lockstep/system_<name>.result.
+LOCK_SYS_BUILD  := $(LOCK_BUILD)/system
+LOCK_SYS_RTL    := $(sort $(LOCK_RTL) $(shell grep -E '^rtl/.*\.v$$' rtl/apron_jtag.f 2>/dev/null))
+LOCK_SYS_SVA    := $(sort $(LOCK_SVA) $(wildcard sva/apron_jtag*.sv sva/apron_sync_handshake*_sva.sv))
+LOCK_SYS_TB_SV  := $(JTAG_DIR)/jtag_tb_pkg.sv $(JTAG_DIR)/jtag_ref_pkg.sv $(JTAG_DIR)/jtag_tb_if.sv \
+                   $(JTAG_DIR)/jtag_tb_driver.sv $(JTAG_DIR)/jtag_tb_core.sv $(LOCK_DIR)/tb_lockstep_jtag.sv
+LOCK_SYS_VFLAGS := --build-jobs 4 --timescale 1ps/1ps -Wno-ZERODLY -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+                   -I$(LOCK_DIR) -GXLEN=32 -GEPOCH_W=1 -GSKEW=3 -GAUX_W=32 -GNUM_TRIG=4
+
+$(LOCK_SYS_BUILD)/build.status: $(LOCK_SYS_RTL) $(LOCK_SYS_SVA) $(LOCK_SYS_TB_SV) $(LOCK_DIR)/lockstep_ref.svh \
+                                $(LOCK_C) $(LOCK_H) $(LOCK_DIR)/lockstep.mk
+	@mkdir -p $(@D)/obj
+	@log=$(@D)/build.log; lib=$(abspath $(@D))/liblockstep.a; rm -f $@ $(@D)/Vtb_lockstep_jtag $$lib; \
+	if { for src in $(LOCK_C); do \
+	       $(LOCK_CC) $(LOCK_CFLAGS) -c $$src -o $(@D)/obj/$$(basename $$src .c).o || exit 1; \
+	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(LOCK_C:.c=.o))); } > $$log 2>&1 \
+	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(LOCK_SYS_VFLAGS) --top-module tb_lockstep_jtag -Mdir $(@D)/obj \
+	        -o Vtb_lockstep_jtag $(LOCK_SYS_RTL) $(LOCK_SYS_SVA) $(LOCK_SYS_TB_SV) $$lib >> $$log 2>&1 \
+	   && cp $(@D)/obj/Vtb_lockstep_jtag $(@D)/Vtb_lockstep_jtag && rm -rf $(@D)/obj; then \
+	  echo PASS > $@; \
+	else \
+	  echo FAIL > $@; \
+	fi; \
+	echo "lockstep build system: $$(cat $@)"
+
+# $(call lock_sys_test,name,program,plusargs)
+define lock_sys_test
+TEST_RESULTS += $(RESULTS)/lockstep/system_$(1).result
+LOCK_SYS_RESULTS += $(RESULTS)/lockstep/system_$(1).result
+$(RESULTS)/lockstep/system_$(1).result: $(LOCK_SYS_BUILD)/build.status $(CASES_OUT)/rv32/$(2).elf
+	@mkdir -p $$(@D) $(LOGS)/lockstep
+	@log=$(LOGS)/lockstep/system_$(1).log; \
+	if [ "$$$$(cat $(LOCK_SYS_BUILD)/build.status)" != PASS ]; then \
+	  cp $(LOCK_SYS_BUILD)/build.log $$$$log 2>/dev/null; echo "FAIL build error" > $$@; \
+	elif timeout $(LOCK_TIMEOUT) $(LOCK_SYS_BUILD)/Vtb_lockstep_jtag +verilator+rand+reset+2 \
+	       +verilator+coverage+file+$$(@:.result=.dat) +verilator+seed+$(words $(LOCK_SYS_RESULTS)) \
+	       +elf=$(CASES_OUT)/rv32/$(2).elf $(3) > $$$$log 2>&1 \
+	     && grep -q "TEST PASSED" $$$$log; then \
+	  echo PASS > $$@; \
+	else \
+	  echo "FAIL run (exit, time-out or no TEST PASSED)" > $$@; \
+	fi; \
+	echo "$$$$(cut -d' ' -f1 $$@) lockstep/system_$(1)"
+endef
+LOCK_SYS_RESULTS :=
+# TCK half periods in ps (clk is 25 ns): 25000 is TCK = clk/4
+$(eval $(call lock_sys_test,faults_fast,calls,+seed=31 +faults=3 +trig_index=3 +tck_half_max=30000 +halt_lat=4))
+$(eval $(call lock_sys_test,faults_mixed,branch_loops,+seed=32 +faults=3 +trig_index=1 +halt_lat=12))
+$(eval $(call lock_sys_test,clean,calls,+clean +seed=33 +clean_cycles=30000))
+
+.PHONY: lockstep-system
+lockstep-system: $(LOCK_SYS_RESULTS)
+
 # ---- longer random runs, outside `make test`: more programs, runs and resets on both builds
 LOCK_LONG_RESULTS :=
 $(foreach config,$(LOCK_CONFIGS) x32_s2_a32,$(foreach prog,random_3 random_5 wrong_path store_fill,\
