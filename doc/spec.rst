@@ -27,19 +27,20 @@ Block diagram
         v                                                              v
    +-------------+  cap_*   +-----------+                        +----------+
    | tap_capture |--------->| arm_ctrl  |-- check_active,        | timebase |-- cycle_count,
-   +-------------+    |     +-----------+   arm_start,           +----------+   elapsed,
-                      |           ^         session_end                         ts_step_err
+   +-------------+    |     +-----------+   trace_active,        +----------+   elapsed,
+                      |           ^         arm_start, session_end              ts_step_err
                       |           | freeze_trigger
         +-------------+-----------|--------------------------+
         v                         |                          |
    +-----------+ dec_*  +------------+ comp_*, old_* +--------------+
    | rv_decode |------->| scoreboard |-------------->| retire       |-- orphan, lost writeback
-   +-----------+        |            |               +--------------+
+   +-----------+        |            | comp_right    +--------------+
    (issuing instr.)     | stored     |                 | reg_write, ev_pc/_instr
                         | static     |                 v
                         | targets    |-------------->+--------------+
                         |            | rp_redirect,  | epoch_check  |-- stale reg/mem
-                        |            | comp_static_* +--------------+
+                        |            | comp_right,   +--------------+
+                        |            | comp_static_*
                         |            |-------------->| redirect_chk |-- redirect miss,
                         +------------+               +--------------+   PC sequence
                               | RAW, overrun                 |
@@ -63,16 +64,19 @@ unit                        role
 ``apron_trace``             top level: ports, parameter legality, wiring only
 ``apron_tap_capture``       one register stage on every tap pin and on ``trig_in`` (the capture
                             stage, ``cap_*``)
-``apron_arm_ctrl``          OFF, WAIT_EMPTY, ARMED, FROZEN; arming, session end, freeze
+``apron_arm_ctrl``          OFF, WAIT_EMPTY, ARMED, FROZEN; arming, session end, freeze; the
+                            checking-active and tracing-active cycles
 ``apron_rv_decode``         combinational RV32I/RV64I decode of the issuing instruction
-``apron_scoreboard``        SB_SIZE in-order slots; insert, remove, search; wrong-path bits;
-                            overrun, underrun and the untracked mode; RAW; the static target
-                            of each entry, computed at issue
+``apron_scoreboard``        SB_SIZE + SB_SPARE in-order slots; insert, remove, search;
+                            wrong-path bits; overrun, underrun, the RAW pause, the gap and the
+                            fallback; RAW; the static target of each entry, computed at issue; the
+                            one tracked right-path completion decision (``comp_right``)
 ``apron_epoch_check``       the monitor's execute epoch; stale register and memory writes
 ``apron_redirect_check``    redirect window; expected PC; retire PC sequence; static targets
 ``apron_retire``            completion to retire event; the register-write test and the
-                            reported identity of the completing instruction; orphan and lost
-                            writeback
+                            reported identity of the completing instruction (the one place
+                            where an untracked completion becomes the expected PC and instr
+                            0); orphan and lost writeback
 ``apron_viol_capture``      class mask, pulse vector, first capture, sticky bits, counters,
                             irq, trigger, cross-trigger
 ``apron_timebase``          64-bit cycle counter or shared-time sample with its step check;
@@ -97,7 +101,10 @@ parameter       legal      default    meaning
 ==============  =========  =========  ==========================================
 XLEN            32, 64     32         core register and PC width
 NREGS           32, 16     32         architectural registers; index >= NREGS is unknown
-SB_SIZE         1 .. 8     2          shadow scoreboard slots
+SB_SIZE         1 .. 8     2          tracked scoreboard depth: more in flight is an
+                                      overrun
+SB_SPARE        0 .. 8     2          spare slots stored beyond SB_SIZE (see the
+                                      shadow scoreboard); 0: none
 EPOCH_W         1 .. 4     1          width of the fetch, decode and execute epochs
 BYPASS          0, 1, 2    0          declared forwarding (see the bypass table)
 REDIRECT_LAT    1 .. 3     1          cycles allowed from a redirect to its target fetch
@@ -107,6 +114,9 @@ FIFO_DEPTH      4 .. 32    16         trace FIFO depth: the FIFO holds FIFO_DEPT
 EXT_TIMEBASE    0, 1       0          1: absolute times are the shared time ``ts_value``
                                       (see Timebase)
 ==============  =========  =========  ==========================================
+
+SB_SPARE is new in release 1.1. It is the last parameter of ``apron_trace``, after
+EXT_TIMEBASE, so a positional 1.0 instance keeps its meaning (with SB_SPARE = 2).
 
 Any value outside its range, and XLEN = 64 with TDATA_WIDTH = 128, fails elaboration:
 ``apron_trace`` then instantiates a module that does not exist,
@@ -127,7 +137,8 @@ bits       field
 [13]       TDATA_WIDTH is 256
 [19:14]    FIFO_DEPTH (the parameter, not the entry count)
 [20]       EXT_TIMEBASE
-[31:21]    zero
+[24:21]    SB_SPARE (release 1.1; zero in 1.0, which had no spare slots)
+[31:25]    zero
 =========  =========================================
 
 Clock, reset and timing model
@@ -243,8 +254,9 @@ input                  meaning
                        is high counts (see Cross-trigger); ``cap_trig_in`` resets to 0
 =====================  ==================================================================
 
-Top-level order: parameter EXT_TIMEBASE follows FIFO_DEPTH; inputs ``ts_value`` and
-``trig_in``, in that order, follow ``tap_pipe_empty``. Every other port is unchanged.
+Top-level order: parameter EXT_TIMEBASE follows FIFO_DEPTH and SB_SPARE follows
+EXT_TIMEBASE; inputs ``ts_value`` and ``trig_in``, in that order, follow
+``tap_pipe_empty``. Every other port is unchanged.
 
 Arming
 ======
@@ -257,7 +269,8 @@ code   state         meaning
 0      OFF           CTRL.ENABLE is 0; nothing is checked or traced
 1      WAIT_EMPTY    enabled, waiting for a capture cycle with pipe_empty
 2      ARMED         checking and tracing
-3      FROZEN        stopped by the post-trigger freeze; left only by disable
+3      FROZEN        trace stopped by the post-trigger freeze, checking goes on;
+                     left only by disable
 =====  ============  ==========================================================
 
 ::
@@ -272,20 +285,38 @@ code   state         meaning
 The state register resets to OFF; CTRL.ENABLE resets to 1, so a board checks from the
 first program with no software. Transitions happen at the end of a cycle.
 
-* **Active cycle.** A capture cycle is checked and traced when the state is ARMED, or when
-  the state is WAIT_EMPTY, CTRL.ENABLE is 1, ``cap_pipe_empty`` is high and the trace path
-  can take the start record (``trace_start_ok``). That second case is the *arming cycle*: it is itself active,
-  and the state is ARMED from the next cycle. Violations are raised only in active cycles.
+* **Arming cycle.** A capture cycle in which the state is WAIT_EMPTY, CTRL.ENABLE is 1,
+  ``cap_pipe_empty`` is high and the trace path can take the start record
+  (``trace_start_ok``). The state is ARMED from the next cycle.
+* **Two notions of an active cycle** (release 1.1; in 1.0 they were one):
+
+  ===================  ==========================================  =====================
+  notion               capture cycles                              signal
+  ===================  ==========================================  =====================
+  *checking-active*    ARMED, FROZEN, and the arming cycle         ``check_active``
+  *tracing-active*     ARMED and the arming cycle                  ``trace_active``
+  ===================  ==========================================  =====================
+
+  Checking-active cycles are checked: the scoreboard, the monitor epoch, the redirect
+  window and the expected PC evaluate and update, and violations are raised, only in
+  them. Tracing-active cycles are traced: the packer makes cycle records, and the freeze
+  count advances, only in them. Where this specification says *active* without a
+  qualifier in the checking sections (scoreboard, violation classes, capture), it means
+  checking-active; in the trace sections it means tracing-active. 1.0's active cycle is
+  the tracing-active one.
 * **Start.** In the arming cycle the packer writes the start record; the scoreboard is
-  empty (it is held empty in every inactive cycle), the monitor epoch and the expected PC
-  are not yet set.
+  empty (it is held empty in every cycle that is not checking-active: OFF, and
+  WAIT_EMPTY other than the arming cycle), the monitor epoch and the expected PC are not
+  yet set.
 * **First issue and first retire.** The first issue after arming sets the monitor epoch to
   its decode epoch, and that instruction is right-path. The first right-path retire after
   arming sets the expected PC; it is not itself checked for sequence.
 * **Disable.** CTRL.ENABLE = 0 moves any state to OFF at the end of the cycle. A cycle in
-  which the state is ARMED is active even if ENABLE has just been cleared. If the state
-  was ARMED the session ends: the first inactive cycle is the *end cycle*, and the packer
-  writes the end record (reason disable) for it.
+  which the state is ARMED (or FROZEN) is tracing-active (or checking-active) even if
+  ENABLE has just been cleared. If the state was ARMED the session ends: the first cycle
+  that is not tracing-active is the *end cycle*, and the packer writes the end record
+  (reason disable) for it. A disable out of FROZEN writes no record: that session ended
+  at the freeze.
 * **Re-enable** goes to WAIT_EMPTY and arms again at the next pipe_empty capture cycle,
   with a new start record. Everything the checkers hold (scoreboard, epoch, window,
   expected PC) starts afresh; capture, sticky bits and counters are kept.
@@ -293,14 +324,27 @@ first program with no software. Transitions happen at the end of a cycle.
   waiting to be written, and while the FIFO is full (its level is FIFO_DEPTH + 1, from
   registers only, so that the stream's tready never reaches the checking path).
   Arming waits for it, so a session never starts without its start record.
-* **Freeze.** With MODE.FREEZE_EN = 1, a *freeze trigger* in active capture cycle *t*
-  (``freeze_trigger``: the violation trigger, i.e. the first enabled violation, or a
+* **Freeze.** With MODE.FREEZE_EN = 1, a *freeze trigger* in tracing-active capture cycle
+  *t* (``freeze_trigger``: the violation trigger, i.e. the first enabled violation, or a
   cross-trigger, see "Violation capture") starts the freeze count if none is running yet
-  in the session. It leaves MODE.POST_COUNT more active cycles: the last active cycle is
-  *t* + POST_COUNT and the state is FROZEN from the cycle after, which is the end cycle of
-  the session (end record, reason freeze; IRQ_STATUS.FROZEN set). A later freeze trigger
-  does not move the freeze point; a violation trigger and a cross-trigger in the same
-  cycle are one freeze trigger. FROZEN is left only by disable.
+  in the session. It leaves MODE.POST_COUNT more tracing-active cycles: the last
+  tracing-active cycle is *t* + POST_COUNT and the state is FROZEN from the cycle after,
+  which is the end cycle of the session (end record, reason freeze; IRQ_STATUS.FROZEN
+  set). A later freeze trigger does not move the freeze point; a violation trigger and a
+  cross-trigger in the same cycle are one freeze trigger. FROZEN is left only by disable.
+* **FROZEN stops the trace, not the checker** (release 1.1). From the end cycle of the
+  freeze the packer writes the END record (reason freeze) and nothing after it until
+  disable, as in 1.0 (a drop marker still waiting goes before the END, as always). Every
+  FROZEN cycle is checking-active, exactly as an ARMED cycle: the scoreboard keeps
+  inserting, removing, marking wrong-path entries and counting in flight (overrun, RAW
+  pause, gap and fallback included), the monitor epoch keeps following right-path
+  redirects, the redirect window keeps opening and closing, and the expected PC keeps
+  following retires, so the checks in FROZEN are exactly those the same pins would get in
+  ARMED. Violation pulses, sticky bits, class counters, the first capture, ``trigger``,
+  the cross-trigger and the interrupt behave as in ARMED (see "Violation capture"); a
+  freeze trigger in FROZEN has no effect on the state, the trace or IRQ_STATUS.FROZEN.
+  The RETIRED counter goes on counting. Disable leaves FROZEN for OFF; the checkers then
+  start afresh at the next arming.
 * **Monitor reset** (``rst_n`` low) clears every control state, the FIFO and the stream;
   the monitor arms again at the next pipe_empty after reset.
 
@@ -353,17 +397,26 @@ Entries hold pc, instr, destination (index and valid), kind, the wrong-path bit 
 *static target*, in issue order. The static target is computed once, at issue, from the
 issuing instruction: ``pc + dec_offset`` (sign-extended, modulo 2^XLEN) and a bit
 "``dec_offset`` is 4". A completing stored entry only compares them; a same-cycle insert
-that completes takes the values of the issue path directly. ``SB_SIZE`` slots are stored; an in-flight count (8 bits, saturating at
-255; an issue and a completion in one cycle leave it unchanged) counts stored and
-untracked instructions alike.
+that completes takes the values of the issue path directly.
 
-* **Insert** on every issue in an active cycle, known or not, with or without a
-  destination, unless the untracked mode is on or the issue overruns.
-* **Remove** the oldest entry on every execute fire, killed or not. A completion applies to
-  the oldest in-flight instruction counting a same-cycle insert.
+The scoreboard stores up to SB_SIZE + SB_SPARE entries (the *slots*). SB_SIZE is the
+depth the core is allowed: more than SB_SIZE in flight is an overrun. The SB_SPARE
+*spare slots* beyond it store the instructions of an overrun, so that every check but
+RAW keeps running on them. An in-flight count (8 bits, saturating at 255; an issue and a
+completion in one cycle leave it unchanged) counts stored and untracked instructions
+alike. All of this section happens in checking-active cycles (ARMED, FROZEN, the arming
+cycle); in every other cycle the scoreboard is held empty, with the count, the RAW pause,
+the gap and the fallback at zero.
+
+* **Insert** on every issue, known or not, with or without a destination, unless the
+  fallback is on at the start of the cycle or the issue finds all slots full (see Gap).
+* **Remove** on every execute fire, killed or not: the completion applies to the oldest
+  in-flight instruction counting a same-cycle insert, which is the oldest stored entry
+  unless a gap is ahead of every stored entry (see Gap). A tracked completion in the cycle
+  of an issue frees its slot before the issue is placed.
 * **Search.** For each used source of the issuing instruction with a nonzero index, every
-  stored entry with a destination equal to it blocks, wrong-path entries included, subject
-  to the bypass rule for the entry completing in the same cycle:
+  stored entry with a destination equal to it blocks, spare slots and wrong-path entries
+  included, subject to the bypass rule for the entry completing in the same cycle:
 
   ========  =================================================  ============================
   BYPASS    a producer completing in the issue cycle           stands for
@@ -376,32 +429,120 @@ untracked instructions alike.
   ========  =================================================  ============================
 
   A blocking match is a **RAW** violation, raised on every issue (right or wrong path)
-  in an active cycle, unless the untracked mode is on at the start of the cycle.
+  unless RAW is paused at the start of the cycle. (The spare slots hold entries only
+  while RAW is paused: the in-flight count cannot pass SB_SIZE without an overrun. The
+  search covers them all the same.)
 * **Wrong path.** An entry is wrong-path if its decode epoch differs from the monitor epoch
   at issue (not when the monitor epoch is not yet set), or if a right-path instruction
   older than it redirects while it is in flight. A right-path redirect in a cycle marks
-  every remaining stored entry, and an instruction issuing in the same cycle that is not
-  itself the redirecting one, as wrong-path. The positional rule keeps the judgement
-  exact when EPOCH_W aliases.
+  every remaining stored entry, spare slots included, and an instruction issuing in the
+  same cycle that is not itself the redirecting one, as wrong-path. The positional rule
+  keeps the judgement exact when EPOCH_W aliases.
 * **Right-path redirect** (``rp_redirect``): an execute fire with redirect and without kill
   whose completing instruction is a stored right-path entry or an untracked instruction.
   A redirect from a wrong-path entry without kill is not followed (see PC sequence).
-* **Overrun.** If an issue would leave more than SB_SIZE instructions in flight at the end
-  of the cycle (in flight = SB_SIZE at the start, an issue, no completion), the issue is
-  an **overrun** violation and the *untracked mode* starts: that instruction and every
-  later issue are counted in flight but not stored, until the in-flight count returns to
-  zero at the end of a cycle. Further issues in the untracked mode raise no new overrun.
-* **Untracked mode.** Completions remove stored entries first (they are older); once none
-  is left, a completion is *untracked*. STATUS.RAW_PAUSED shows the mode live. These checks
-  do not run on untracked completions and are listed so: RAW (paused for the whole mode),
-  stale register write, orphan destination compare (a writeback with an untracked
-  completion is accepted), lost writeback (the destination is unknown), static target. An untracked completion without kill is taken as
-  right-path: its retire record carries the expected PC and instr 0 (unknown) and the
-  untracked flag, and a redirect from it is followed. Stale memory write is not checked
-  while the oldest in-flight instruction is untracked.
+* **Tracked right-path completion** (``comp_right``): a completion of a stored entry (or
+  the same-cycle insert) whose wrong-path bit is 0, killed or not. It is decided once, in
+  the scoreboard; the retire unit (LOST_WB) and the redirect checker (PC sequence, expected
+  PC) take this one signal and qualify it with the kill pin only.
+* **Overrun.** An issue that leaves more than SB_SIZE instructions in flight at the end of
+  the cycle is an **overrun** violation: in flight at the start plus one, minus one if the
+  cycle has a completion, above SB_SIZE (in flight SB_SIZE at the start and no completion,
+  or more than SB_SIZE at the start with or without one; at the saturated 255 every issue
+  overruns). It is raised on *every* such issue, with a gap open or in the fallback too:
+  each one is the core issuing into a full scoreboard again (release 1.1; 1.0 raised no
+  overrun in its untracked mode).
+* **RAW pause.** The first overrun pauses RAW checking from the next cycle (the
+  overrunning issue itself is still searched) until the in-flight count is zero at the end
+  of a cycle. STATUS.RAW_PAUSED (``raw_paused``) shows the pause live.
+* **Spare slots.** An overrunning issue that finds a free slot is stored like any other
+  entry. Every other check runs on stored entries exactly, wherever they sit: stale
+  register and memory writes, orphan and lost writeback, static targets, the PC sequence
+  and retire records with their real pc and instr.
+* **Gap.** An issue is judged against the scoreboard as the cycle's completion leaves it:
+  a tracked completion frees a slot, an untracked one shortens the gap, both before the
+  issue is placed. The issues that find all SB_SIZE + SB_SPARE slots full are not stored;
+  while they stay contiguous in the in-order stream they form one *gap*, kept as a *gap
+  count* (untracked instructions in flight, 8 bits) and its position (every stored entry
+  is either older or younger than the gap). Such an issue is always also an overrun.
+
+  ==========================================================  ===============================
+  issue that finds all slots full                             effect
+  ==========================================================  ===============================
+  no gap open (the gap count is zero after the completion)    starts a gap: gap count 1, every
+                                                              stored entry older than it
+  a gap open and no stored entry younger than it              joins it: gap count + 1
+  a gap open and a stored entry younger than it (it would     the *fallback* (1.0's untracked
+  start a second gap)                                         mode, below)
+  ==========================================================  ===============================
+
+  An issue that finds a free slot is stored as always, behind the gap if one is open:
+  younger than it. Completions follow the in-order stream: they remove the stored entries
+  older than the gap first, then are *untracked* while the gap count is nonzero (each
+  lowers it by one), then remove the stored entries younger than the gap. Once the gap
+  count is zero, tracking is exact again: every instruction in flight is stored. An issue
+  at the saturated in-flight count of 255 is counted neither in flight nor in the gap (it
+  never starts or joins one), so outside the fallback the gap count plus the stored
+  entries is the in-flight count; such an issue still starts the fallback when a stored
+  entry is younger than the gap. (The gap count never passes 255 - SB_SIZE - SB_SPARE, so
+  at 255 outside the fallback every slot is full: an issue there finds a free slot only
+  through a tracked completion in its own cycle, is stored, and leaves the count at 255.
+  Nothing but the RAW pause and the fallback is cleared when the count reaches zero: the
+  gap and the slots are empty by then.)
+* **Fallback.** An issue that would start a second gap starts the fallback, release 1.0's
+  untracked mode: that instruction and every later issue are counted in flight but stored
+  nowhere, not even in the gap, until the in-flight count returns to zero at the end of a
+  cycle. The open gap drains as above; the fallback's instructions are younger than every
+  stored entry, so they complete, untracked, once the gap count is zero and no stored
+  entry is left.
+* **Untracked completions** (the gap's and the fallback's). STATUS.UNTRACKED
+  (``untracked_mode``) is 1 while the gap count is nonzero or the fallback is on; RAW is
+  paused throughout (a gap exists only after an overrun). These checks do not run on
+  untracked completions and are listed so: RAW (paused), stale register write, orphan
+  destination compare (a writeback with an untracked completion is accepted), lost
+  writeback (the destination is unknown), static target. An untracked completion without
+  kill is taken as right-path: its retire record carries the expected PC and instr 0
+  (unknown) and the untracked flag, and a redirect from it is followed (it marks every
+  stored entry, all younger, wrong-path). Stale memory write is not checked while the
+  oldest in-flight instruction is untracked (the gap at the head, or only the fallback's
+  instructions left).
 * **Underrun.** An execute fire with nothing in flight and no issue in the same cycle
   removes nothing and is reported in the overrun class with the UNDERRUN sub-code (a
   duplicated completion).
+
+Worked example (SB_SIZE 1, SB_SPARE 1: two slots; "older | gap | younger" after the cycle):
+
+=====  =====  ==========  =========  ========  =======================  ========  ===========
+cycle  issue  completion  in flight  overrun   slots: older | gap |     fallback  RAW_PAUSED,
+                          after                younger                            UNTRACKED
+=====  =====  ==========  =========  ========  =======================  ========  ===========
+1      I1     --          1          --        I1 | -- | --             0         0, 0
+2      I2     --          2          yes       I1 I2 | -- | --          0         1, 0
+3      I3     --          3          yes       I1 I2 | 1 (I3) | --      0         1, 1
+4      I4     --          4          yes       I1 I2 | 2 (I3 I4) | --   0         1, 1
+5      I5     I1 tracked  4          yes       I2 | 2 | I5              0         1, 1
+6      I6     --          5          yes       I2 | 2 | I5              1         1, 1
+7      --     I2 tracked  4          --        -- | 2 | I5              1         1, 1
+8      --     I3 untr.    3          --        -- | 1 | I5              1         1, 1
+9      --     I4 untr.    2          --        -- | -- | I5             1         1, 1
+10     --     I5 tracked  1          --        -- | -- | --             1         1, 1
+11     --     I6 untr.    0          --        -- | -- | --             0         0, 0
+=====  =====  ==========  =========  ========  =======================  ========  ===========
+
+I2 is searched for RAW (the pause starts after it); I3 finds both slots full with no gap
+and starts one; I4 joins it; I5 finds the slot that I1's completion frees and is stored
+behind the gap, with its real pc and instr and every check but RAW; I6 finds the slots
+full with I5 younger than the gap and starts the fallback. Without I6 the gap would have
+closed at cycle 9 and every check would have run on the rest of the stream.
+
+**SB_SPARE = 0 and release 1.0.** No spare slot exists, so every issue beyond SB_SIZE in
+flight finds the slots full. Up to the first overrun the scoreboard is 1.0's exactly, and
+RAW_PAUSED spans exactly 1.0's untracked mode (the first overrun to in-flight zero). After
+an overrun it is no longer 1.0's: 1.0 stored nothing until the drain, while 1.1 puts the
+overrunning instructions in a gap and stores every later issue that finds a free slot
+(the slot that a completion older than the gap freed), so fewer completions are
+untracked; and OVERRUN is raised on every issue that leaves more than SB_SIZE in flight,
+where 1.0 raised it once. A run with no overrun is 1.0's in every cycle.
 
 Violation classes
 =================
@@ -409,7 +550,7 @@ Violation classes
 The class vector is eight bits, all used.
 
 ===  ===============  ======================================================  ==================
-bit  class            raised in an active capture cycle when                  pc / instr reported
+bit  class            raised in a checking-active capture cycle when          pc / instr reported
 ===  ===============  ======================================================  ==================
 0    RAW              an issue's source matches a blocking in-flight entry    issuing instruction
 1    STALE_REG        writeback with a completion of a stored wrong-path      completing entry
@@ -423,9 +564,9 @@ bit  class            raised in an active capture cycle when                  pc
 5    ORPHAN           register write with no completion, with an underrun     completing entry;
                       fire, or with a stored completing entry that has no     else expected PC
                       destination or another one than ``tap_wb_rd``           and instr 0
-6    OVERRUN          an overrun issue, or an underrun (sub-code UNDERRUN)    issuing instr.; for
-                                                                              underrun expected
-                                                                              PC and instr 0
+6    OVERRUN          an overrun issue (every issue that leaves more than     issuing instr.; for
+                      SB_SIZE in flight), or an underrun (sub-code            underrun expected
+                      UNDERRUN)                                               PC and instr 0
 7    LOST_WB          a stored right-path entry with a destination            completing entry
                       completes without kill, with no register write in
                       that cycle
@@ -434,10 +575,12 @@ bit  class            raised in an active capture cycle when                  pc
 "Completing entry" and "expected PC and instr 0" are one signal pair, ``ev_pc`` /
 ``ev_instr`` of ``apron_retire``: the stored entry (or same-cycle insert) when the
 completion is tracked, else, for an untracked completion or a cycle without a completion
-(no fire, or an underrun fire), the expected PC and instr 0.
+(no fire, or an underrun fire), the expected PC and instr 0. The substitution is made
+there only; every other unit takes ``ev_pc`` / ``ev_instr``. A stored entry in a spare
+slot is tracked: it reports its own pc and instr.
 
-Lost writeback. LOST_WB is the dual of ORPHAN: it is raised when ``comp_valid``,
-``comp_tracked``, not ``comp_wrong`` and ``comp_dst_valid`` (a destination other than x0),
+Lost writeback. LOST_WB is the dual of ORPHAN: it is raised when ``comp_right`` (a
+tracked right-path completion) and ``comp_dst_valid`` (a destination other than x0),
 without kill, and ``reg_write`` is 0. A register write to another rd in that cycle is
 ORPHAN, not LOST_WB, so the two are never raised together; a writeback with rd = 0 is no
 register write, so it leaves the entry's write lost. A same-cycle insert that completes
@@ -454,20 +597,24 @@ the new epoch closes it, and raises REDIRECT if its pc is not the target. If cyc
 offending pins of a late fetch are therefore those of the window's last cycle, and a core
 that is right but two cycles slow on every branch is flagged on every branch. A new
 right-path redirect while a window is open raises REDIRECT for the open one (unless it
-closes in that cycle) and opens a new one. The window is cleared in inactive cycles.
+closes in that cycle) and opens a new one. The window keeps running in FROZEN and is
+cleared in cycles that are not checking-active.
 
 PC sequence. The expected PC is set by the first right-path retire after arming and then
 follows every right-path retire: its target if it redirects, else pc + 4. PCSEQ is raised
 by a completion, in an active cycle, when:
 
-* (a) a stored right-path entry completes without kill and its pc is not the expected
-  PC (the expected PC then resynchronises to this instruction's successor);
-* (b) a stored right-path entry completes with kill: a skipped retire (the expected PC
-  moves to its pc + 4);
+* (a) a stored right-path entry (``comp_right``) completes without kill and its pc is
+  not the expected PC (the expected PC then resynchronises to this instruction's
+  successor);
+* (b) a stored right-path entry (``comp_right``) completes with kill: a skipped retire
+  (the expected PC moves to its pc + 4);
 * (c) a stored wrong-path entry completes without kill: a wrong-path instruction retired
   (the expected PC is unchanged);
-* (d) a right-path BRANCH or JAL redirects to a target other than pc + ``dec_offset``;
-* (e) a right-path JAL completes without redirect although its offset is not 4.
+* (d) a stored right-path BRANCH or JAL (``comp_right``, without kill) redirects to a
+  target other than pc + ``dec_offset``;
+* (e) a stored right-path JAL (``comp_right``, without kill) completes without redirect
+  although its offset is not 4.
 
 Killed completions of wrong-path entries do not count as retires. Untracked completions
 take the expected PC as their pc and advance it (target or + 4). JALR targets are not
@@ -485,8 +632,14 @@ Violation capture, interrupt and trigger
 ========================================
 
 * MODE.CLASS_EN masks classes before anything else: a masked class is not pulsed, not
-  captured, not counted, not sticky and not recorded. The untracked mode starts whatever
-  the mask.
+  captured, not counted, not sticky and not recorded. The RAW pause, the gap and the
+  fallback start whatever the mask.
+* **In FROZEN** (release 1.1) everything in this section behaves as in ARMED: every
+  FROZEN cycle is checking-active. Violations are pulsed, made sticky and counted; the
+  first capture is taken if CAPTURE_VALID is 0 (after a CLEAR_CAPTURE, or when the freeze
+  came from a cross-trigger), and otherwise the capture keeps the first violation; a
+  violation trigger pulses ``trigger`` and sets IRQ_STATUS.VIOLATION; a cross-trigger sets
+  IRQ_STATUS.TRIG_IN. Neither moves the freeze point nor writes a record.
 * ``violation_pulse[7:0]`` is the masked class vector of the previous capture cycle.
 * **First capture.** In the first cycle with an enabled violation while CAPTURE_VALID is 0,
   the capture registers take the event cycle (``cycle_count`` in that cycle), the pc and
@@ -496,15 +649,16 @@ Violation capture, interrupt and trigger
   capture is still held, is not captured. That cycle is the *violation trigger*:
   ``trigger`` pulses in the next cycle, IRQ_STATUS.VIOLATION is set, and it is a freeze
   trigger (see "Arming").
-* **Cross-trigger.** A *cross-trigger* is an active capture cycle with ``cap_trig_in`` = 1
-  and MODE.TRIG_IN_EN = 1. It is a freeze trigger exactly as the violation trigger is (when
+* **Cross-trigger.** A *cross-trigger* is a checking-active capture cycle with
+  ``cap_trig_in`` = 1 and MODE.TRIG_IN_EN = 1. It is a freeze trigger exactly as the violation trigger is (when
   FREEZE_EN, and only if no freeze count is running: same POST_COUNT, FROZEN state, END
   record with reason freeze and IRQ_STATUS.FROZEN), and it sets IRQ_STATUS.TRIG_IN whatever
   FREEZE_EN is. It never writes the capture registers, never sets CAPTURE_VALID and never
   pulses ``trigger``, which stays the violation trigger alone, so that two monitors wired
-  ``trigger`` to ``trig_in`` cannot echo a trigger back and forth. In inactive cycles (OFF,
-  WAIT_EMPTY other than the arming cycle, FROZEN) and with TRIG_IN_EN = 0, ``trig_in`` is
-  ignored completely.
+  ``trigger`` to ``trig_in`` cannot echo a trigger back and forth. In cycles that are not
+  checking-active (OFF, WAIT_EMPTY other than the arming cycle) and with TRIG_IN_EN = 0,
+  ``trig_in`` is ignored completely. In FROZEN it sets IRQ_STATUS.TRIG_IN only (1.0
+  ignored it there).
 * **Sticky bits** (STICKY, write one to clear) and **per-class counters** (32 bits,
   saturating; cleared by CTRL.CLEAR_COUNTERS) take every enabled violation.
 * **Interrupt.** IRQ_STATUS bits VIOLATION (violation trigger), OVERFLOW (a record
@@ -524,7 +678,7 @@ ignored. RO read-only, RW read-write, W1C write one to clear, W1P write one for 
 offset  name            access  reset         fields
 ======  ==============  ======  ============  ======================================================
 0x000   ID              RO      0x41505254    "APRT"
-0x004   VERSION         RO      0x00010000    1.0.0
+0x004   VERSION         RO      0x00010100    1.1.0 ([23:16] major, [15:8] minor, [7:0] patch)
 0x008   PARAM           RO      parameters    the parameter word above
 0x010   CTRL            RW      0x00000001    [0] ENABLE; [1] CLEAR_CAPTURE (W1P);
                                               [2] CLEAR_COUNTERS (W1P); [3] CLEAR_TS_STEP (W1P)
@@ -532,9 +686,11 @@ offset  name            access  reset         fields
                                               [10] FREEZE_EN; [11] TRIG_IN_EN;
                                               [15:12] PACKET_LOG2; [31:16] POST_COUNT.
                                               Writable only while ENABLE = 0
-0x018   STATUS          RO      --            [1:0] STATE; [2] RAW_PAUSED; [3] OVERRUN (sticky);
-                                              [4] OVERFLOW (drops not yet reported by a marker);
-                                              [5] CAPTURE_VALID; [6] TS_STEP (sticky);
+0x018   STATUS          RO      --            [1:0] STATE; [2] RAW_PAUSED (live); [3] OVERRUN
+                                              (sticky); [4] OVERFLOW (drops not yet reported by
+                                              a marker); [5] CAPTURE_VALID; [6] TS_STEP
+                                              (sticky); [7] UNTRACKED (live, release 1.1:
+                                              gap count nonzero or fallback);
                                               [13:8] FIFO_LEVEL (0 .. FIFO_DEPTH + 1);
                                               [23:16] INFLIGHT
 0x020   IRQ_ENABLE      RW      0             [0] VIOLATION; [1] OVERFLOW; [2] FROZEN;
@@ -550,7 +706,8 @@ offset  name            access  reset         fields
 0x060   CLASS_COUNT0-7  RO      0             0x060 + 4 x class: violations of that class
                                               (CLASS_COUNT7, LOST_WB, at 0x07C)
 0x080   CYCLE_LO / _HI  RO      --            ``cycle_count`` (0x084 high half, snapshot)
-0x088   RETIRED_LO/_HI  RO      0             retire events (completions without kill, active)
+0x088   RETIRED_LO/_HI  RO      0             retire events (completions without kill in
+                                              checking-active cycles, FROZEN included)
 0x090   DROPPED_LO/_HI  RO      0             records dropped
 0x098   RECORDS_LO/_HI  RO      0             records written to the FIFO
 ======  ==============  ======  ============  ======================================================
@@ -607,8 +764,8 @@ above 64 + 2 x XLEN               zero
 TYPE   record       contents (fields not named are zero)
 =====  ===========  ===================================================================
 1      START        [7:4] fetch epoch on the tap in the arming cycle; [63:32] parameter
-                    word; [127:64] absolute event cycle of the arming cycle
-                    (``cycle_count`` in it, see Timebase)
+                    word (so SB_SPARE is in [56:53]); [127:64] absolute event cycle of
+                    the arming cycle (``cycle_count`` in it, see Timebase)
 2      RETIRE       a completion without kill: all header fields, INSTR, PC, WB DATA
 3      KILLED       a completion with kill, when MODE.TRACE_KILLED: as RETIRE
 4      VIOLATION    a cycle with an enabled violation and no RETIRE or KILLED record,
@@ -634,7 +791,8 @@ The packer is one stage behind the capture stage: in cycle *P* it handles the ev
 cycle *E* = *P* - 1 (the start record alone is written in the arming cycle itself). Let
 *elapsed* be *E* minus the event cycle of the last written record.
 
-1. In an active event cycle the *cycle record* is, in order of choice: RETIRE; KILLED
+1. In a tracing-active event cycle (ARMED or the arming cycle, never FROZEN) the *cycle
+   record* is, in order of choice: RETIRE; KILLED
    (if TRACE_KILLED); VIOLATION (if VIOL_RECORDS and the masked vector is nonzero);
    EXTENSION (if *elapsed* = DELTA_MAX and no drops are waiting). At most one.
 2. The FIFO has **room** in a cycle when its level at the start of the cycle is below
@@ -720,12 +878,15 @@ bits and ``cap_trig_in`` reset to 0; pc, instr, data and epoch fields are not re
 ``apron_arm_ctrl``: inputs ``ctrl_enable``, ``mode_freeze_en``, ``mode_post_count[15:0]``,
 ``cap_pipe_empty``, ``trace_start_ok``, ``freeze_trigger`` (a freeze trigger in this
 cycle, from ``apron_viol_capture``: the violation trigger or a cross-trigger). Outputs
-``arm_state`` (*reg*, the state code), ``check_active`` (this capture cycle is active),
+``arm_state`` (*reg*, the state code), ``check_active`` (this capture cycle is
+checking-active: ARMED, FROZEN or the arming cycle), ``trace_active`` (new in 1.1: this
+capture cycle is tracing-active: ARMED or the arming cycle; 1.0's ``check_active``),
 ``arm_start`` (this is the arming cycle), ``session_end`` (*reg*: high in the end cycle,
-the first inactive cycle after a session), ``end_is_freeze`` (with session_end: the
-reason is freeze, else disable), ``frozen_event`` (*reg*: high in the end cycle of a
-freeze). The freeze count starts when ``check_active``, ``mode_freeze_en`` and
-``freeze_trigger`` are high and no count is running.
+the first cycle after a session that is not tracing-active), ``end_is_freeze`` (with
+session_end: the reason is freeze, else disable), ``frozen_event`` (*reg*: high in the
+end cycle of a freeze). The freeze count starts when ``trace_active``,
+``mode_freeze_en`` and ``freeze_trigger`` are high and no count is running, and counts
+tracing-active cycles.
 
 Checking path
 -------------
@@ -735,7 +896,9 @@ Checking path
 ``dec_rd/_used`` (rd_used is 0 for x0 and for unknown instructions; rs used bits are 0
 for unknown instructions), ``dec_offset[20:0]``.
 
-``apron_scoreboard`` (XLEN, SB_SIZE, BYPASS, EPOCH_W). Inputs: ``check_active``, the
+``apron_scoreboard`` (XLEN, SB_SIZE, SB_SPARE, BYPASS, EPOCH_W; SB_SPARE new in 1.1,
+default 2; the slot vectors are SB_SIZE + SB_SPARE entries wide). Inputs:
+``check_active`` (checking-active), the
 capture-stage decode pins (``cap_decode_fire/_pc/_instr/_epoch``) and the issue decoder's
 outputs (``dec_known``, ``dec_kind``, ``dec_rs1/_used``, ``dec_rs2/_used``,
 ``dec_rd/_used``, ``dec_offset``), ``cap_exec_fire/_kill/_redirect``, ``mon_epoch`` and
@@ -752,6 +915,9 @@ signal                    meaning
 ``comp_kind``             its decoded kind
 ``comp_dst/_dst_valid``   its destination
 ``comp_wrong``            its wrong-path bit (0 when untracked)
+``comp_right``            new in 1.1: a tracked right-path completion, ``comp_valid``
+                          and ``comp_tracked`` and not ``comp_wrong`` (kill not
+                          considered); the one such decision of the design
 ``comp_static_target``    its static target, ``pc + dec_offset`` computed at issue
                           (XLEN bits; for a same-cycle insert the issue-path sum; don't
                           care when not tracked)
@@ -761,17 +927,27 @@ signal                    meaning
 ``old_pc/_instr/_wrong``  that entry
 ``rp_redirect``           right-path redirect in this cycle
 ``raw_flag``              RAW
-``overrun_flag``          overrun issue
+``overrun_flag``          overrun issue (every issue that leaves more than SB_SIZE in
+                          flight)
 ``underrun_flag``         underrun fire
-``untracked_mode``        *reg*: the untracked mode is on (RAW paused)
+``raw_paused``            new in 1.1, *reg*: RAW checking is paused (STATUS.RAW_PAUSED)
+``untracked_mode``        *reg*: the gap count is nonzero or the fallback is on
+                          (STATUS.UNTRACKED; in 1.0 the untracked mode, which also
+                          drove RAW_PAUSED)
 ``inflight_count``        *reg*: in-flight count, saturating at 255
 ========================  ===========================================================
+
+Internal state of the scoreboard named for bound checkers and proofs (not ports):
+``slot_valid_reg`` and the other ``slot_*_reg`` vectors (slot 0 oldest),
+``slot_ahead_reg`` (one bit a slot: the entry is older than the open gap; zero without a
+gap), ``gap_count_reg``, ``fallback_reg``, ``raw_paused_reg``, ``inflight_reg``.
 
 ``apron_epoch_check`` (EPOCH_W): inputs ``check_active``, ``cap_decode_fire``,
 ``cap_decode_epoch``, ``rp_redirect``, ``cap_exec_fire``, ``comp_tracked``, ``comp_wrong``,
 ``reg_write`` (from ``apron_retire``), ``cap_dmem_valid``, ``cap_dmem_write``,
 ``old_valid``, ``old_wrong``. It holds the monitor epoch register and its valid bit
-(cleared in inactive cycles, set by the first active issue, advanced by ``rp_redirect``;
+(cleared in cycles that are not checking-active, set by the first active issue, advanced
+by ``rp_redirect``, FROZEN included;
 when the first issue also redirects, the epoch becomes its decode epoch + 1).
 ``mon_epoch_valid`` is the valid register; ``mon_epoch`` is the epoch in force in this
 cycle: the register when valid, else the issuing instruction's decode epoch (so the
@@ -781,8 +957,10 @@ Flags ``stale_reg_flag`` (active, ``reg_write``, fire, ``comp_tracked`` and
 
 ``apron_redirect_check`` (XLEN, EPOCH_W, REDIRECT_LAT): the window and the expected PC.
 Inputs ``check_active``, ``cap_fetch_valid/_pc/_epoch``, ``mon_epoch``, ``rp_redirect``,
-``cap_exec_fire/_kill/_redirect/_target``, ``comp_valid``, ``comp_tracked``,
-``comp_wrong``, ``comp_pc``, ``comp_kind``, ``comp_static_target``, ``comp_offset_is_4``
+``cap_exec_fire/_kill/_redirect/_target``, ``comp_valid``, ``comp_tracked`` (for the
+untracked retire only), ``comp_wrong`` (for the wrong-path retire only), ``comp_right``
+(new in 1.1: the right-path retire and kill of PCSEQ (a), (b), (d), (e) and the expected
+PC), ``comp_pc``, ``comp_kind``, ``comp_static_target``, ``comp_offset_is_4``
 (PCSEQ rules (d) and (e) compare these, with no adder of their own), and ``ev_pc`` /
 ``ev_instr`` from ``apron_retire`` (the redirecting instruction as reported). Outputs
 ``redirect_miss_flag`` with ``miss_pc/_instr`` (the redirecting instruction, ``ev_pc`` /
@@ -791,7 +969,8 @@ Inputs ``check_active``, ``cap_fetch_valid/_pc/_epoch``, ``mon_epoch``, ``rp_red
 
 ``apron_retire`` (XLEN), combinational. Inputs ``check_active``,
 ``cap_exec_fire/_kill/_redirect``, ``cap_wb_en/_rd/_data``, ``comp_valid``,
-``comp_tracked``, ``comp_wrong``, ``comp_pc``, ``comp_instr``, ``comp_dst``,
+``comp_tracked``, ``comp_right`` (new in 1.1, in place of 1.0's ``comp_wrong``, which
+the unit no longer takes), ``comp_pc``, ``comp_instr``, ``comp_dst``,
 ``comp_dst_valid``, ``expected_pc``. Outputs:
 
 ==================  ================================================================
@@ -800,12 +979,14 @@ signal              meaning
 ``reg_write``       ``cap_wb_en`` and ``cap_wb_rd`` not 0 (not gated by the active
                     cycle); the one register-write test of the design
 ``orphan_flag``     ORPHAN
-``lost_wb_flag``    LOST_WB: active, ``comp_valid``, ``comp_tracked``, not
-                    ``comp_wrong``, ``comp_dst_valid``, no kill, not ``reg_write``
-``ev_valid``        active and ``comp_valid``
+``lost_wb_flag``    LOST_WB: active, ``comp_right``, ``comp_dst_valid``, no kill, not
+                    ``reg_write``
+``ev_valid``        checking-active and ``comp_valid`` (FROZEN included; the
+                    packer traces it only in tracing-active cycles)
 ``ev_killed``       the kill pin
 ``ev_pc/_instr``    ``comp_pc`` / ``comp_instr`` when ``comp_tracked``, else
-                    ``expected_pc`` and 0 (untracked completion, or no completion)
+                    ``expected_pc`` and 0 (untracked completion, or no completion);
+                    the design's one untracked substitution
 ``ev_wb``           ``reg_write``
 ``ev_wb_data``      ``cap_wb_data`` with ``reg_write``, else 0
 ``ev_redirect``     redirect and not kill
@@ -813,7 +994,7 @@ signal              meaning
 ``retire_inc``      ``ev_valid`` and not killed
 ==================  ================================================================
 
-``apron_viol_capture`` (XLEN). Inputs: ``check_active``; the eight class flags
+``apron_viol_capture`` (XLEN). Inputs: ``check_active`` (checking-active); the eight class flags
 ``raw_flag``, ``stale_reg_flag``, ``stale_mem_flag``, ``redirect_miss_flag``,
 ``pcseq_flag``, ``orphan_flag``, ``overrun_flag``, ``lost_wb_flag``, and
 ``underrun_flag``; the offender candidates ``issue_pc/_instr`` (the capture-stage decode
@@ -848,6 +1029,8 @@ EXT_TIMEBASE = 0).
 ``apron_packer`` (XLEN, TDATA_WIDTH, EPOCH_W): registers the capture-stage event
 (``check_active``, ``ev_*``, ``cycle_class[7:0]``, ``cycle_underrun``,
 ``cycle_pc/_instr``, ``session_end``, ``end_is_freeze``) and applies the record rules.
+Its ``check_active`` input is the tracing-active cycle: the top wires ``trace_active``
+to it (the port keeps its 1.0 name and meaning).
 ``arm_start`` with ``cycle_count``, ``cap_fetch_epoch`` and ``param_word`` makes the start
 record in the same cycle. ``fifo_wr_room`` and ``fifo_full`` come from the FIFO's level
 register. Outputs ``fifo_wr_en``, ``fifo_wr_data``, ``fifo_wr_last``, ``start_write``
@@ -885,7 +1068,8 @@ CTRL strobes ``ctrl_clear_capture``, ``ctrl_clear_counters``, ``ctrl_clear_ts_st
 MODE fields ``mode_class_en[7:0]``, ``mode_trace_killed``, ``mode_viol_records``,
 ``mode_freeze_en``, ``mode_trig_in_en``, ``mode_packet_log2[3:0]``,
 ``mode_post_count[15:0]``; ``irq_enable[3:0]``, ``irq_clear[3:0]``, ``sticky_clear[7:0]``,
-``sticky_underrun_clear``. Inputs for reads: ``arm_state``, ``untracked_mode``,
+``sticky_underrun_clear``. Inputs for reads: ``arm_state``, ``raw_paused`` (new in 1.1,
+STATUS[2]), ``untracked_mode`` (STATUS[7]; in 1.0 STATUS[2]),
 ``drops_pending``, ``fifo_level[5:0]``, ``inflight_count``, ``ts_step_err``, the capture
 registers (``cap_class[7:0]``), ``sticky_classes[7:0]``, ``sticky_underrun``,
 ``class_counts[255:0]``, ``irq_status[3:0]``, ``cycle_count``. It keeps the RETIRED,
