@@ -1,5 +1,6 @@
-// apron-trace arming control: OFF, WAIT_EMPTY, ARMED and FROZEN, with the session end
-// and the post-trigger freeze (block specification, section "Arming").
+// apron-trace arming control: OFF, WAIT_EMPTY, ARMED and FROZEN, with the session end, the
+// post-trigger freeze and the checking-active and tracing-active cycles (block specification,
+// section "Arming").
 `include "apron_defs.vh"
 
 module apron_arm_ctrl (
@@ -13,6 +14,7 @@ module apron_arm_ctrl (
     input  wire                      freeze_trigger,
     output wire [`APRON_STATE_W-1:0] arm_state,
     output wire                      check_active,
+    output wire                      trace_active,
     output wire                      arm_start,
     output wire                      session_end,
     output wire                      end_is_freeze,
@@ -38,6 +40,7 @@ module apron_arm_ctrl (
 
   wire                      in_wait_empty;
   wire                      in_armed;
+  wire                      in_frozen;
   wire                      arming_cycle;
   wire                      active_cycle;
   wire                      freeze_start;
@@ -45,9 +48,12 @@ module apron_arm_ctrl (
 
   assign in_wait_empty = (state_reg == `APRON_ST_WAIT_EMPTY);
   assign in_armed = (state_reg == `APRON_ST_ARMED);
-  // The arming cycle is itself active: the packer writes the start record in it. Once a
-  // disable is in force no session may start, even for the cycle before the state is OFF.
+  assign in_frozen = (state_reg == `APRON_ST_FROZEN);
+  // The arming cycle is itself active, for both notions: the packer writes the start record in
+  // it. Once a disable is in force no session may start, even for the cycle before the state
+  // is OFF.
   assign arming_cycle = in_wait_empty && ctrl_enable && cap_pipe_empty && trace_start_ok;
+  // Tracing-active: the session's cycles, which the packer traces and the freeze count counts.
   assign active_cycle = in_armed || arming_cycle;
 
   // The first freeze trigger of a session (violation trigger or cross-trigger) starts the
@@ -120,7 +126,9 @@ module apron_arm_ctrl (
   end
 
   assign arm_state     = state_reg;
-  assign check_active  = active_cycle;
+  // The freeze stops the trace, not the checker: FROZEN cycles are checked as ARMED ones.
+  assign check_active  = active_cycle || in_frozen;
+  assign trace_active  = active_cycle;
   assign arm_start     = arming_cycle;
   assign session_end   = session_end_reg;
   assign end_is_freeze = frozen_event_reg;

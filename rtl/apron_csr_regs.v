@@ -40,6 +40,7 @@ module apron_csr_regs #(
     output wire [   `APRON_NUM_CLASSES-1:0] sticky_clear,
     output wire                             sticky_underrun_clear,
     input  wire [       `APRON_STATE_W-1:0] arm_state,
+    input  wire                             raw_paused,
     input  wire                             untracked_mode,
     input  wire                             drops_pending,
     input  wire [                      5:0] fifo_level,
@@ -249,7 +250,8 @@ module apron_csr_regs #(
   always @* begin
     status_word = 32'd0;
     status_word[`APRON_STATUS_STATE_LSB+:`APRON_STATE_W] = arm_state;
-    status_word[`APRON_STATUS_RAW_PAUSED] = untracked_mode;
+    status_word[`APRON_STATUS_RAW_PAUSED] = raw_paused;
+    status_word[`APRON_STATUS_UNTRACKED] = untracked_mode;
     status_word[`APRON_STATUS_OVERRUN] = sticky_classes[`APRON_CLASS_OVERRUN];
     status_word[`APRON_STATUS_OVERFLOW] = drops_pending;
     status_word[`APRON_STATUS_CAPTURE_VALID] = cap_valid;

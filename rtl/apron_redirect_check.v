@@ -23,6 +23,7 @@ module apron_redirect_check #(
     input  wire                     comp_valid,
     input  wire                     comp_tracked,
     input  wire                     comp_wrong,
+    input  wire                     comp_right,
     input  wire [         XLEN-1:0] comp_pc,
     input  wire [`APRON_KIND_W-1:0] comp_kind,
     input  wire [         XLEN-1:0] comp_static_target,
@@ -65,7 +66,8 @@ module apron_redirect_check #(
 
   // ---------------------------------------------------------------- completion classes
   // comp_valid already implies an active fire; the fire pin is kept in the term so that a
-  // completion is never inferred without it.
+  // completion is never inferred without it. The tracked right-path decision is the
+  // scoreboard's comp_right, qualified here by the kill pin only.
   wire               comp_active;
   wire               untracked_retire;
   wire               right_retire;
@@ -75,8 +77,8 @@ module apron_redirect_check #(
 
   assign comp_active      = check_active && cap_exec_fire && comp_valid;
   assign untracked_retire = comp_active && !comp_tracked && !cap_exec_kill;
-  assign right_retire     = comp_active && comp_tracked && !comp_wrong && !cap_exec_kill;
-  assign right_killed     = comp_active && comp_tracked && !comp_wrong && cap_exec_kill;
+  assign right_retire     = comp_active && comp_right && !cap_exec_kill;
+  assign right_killed     = comp_active && comp_right && cap_exec_kill;
   assign wrong_retire     = comp_active && comp_tracked && comp_wrong && !cap_exec_kill;
   assign redirect_active  = check_active && rp_redirect;
 

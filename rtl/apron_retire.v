@@ -15,7 +15,7 @@ module apron_retire #(
     input  wire [XLEN-1:0] cap_wb_data,
     input  wire            comp_valid,
     input  wire            comp_tracked,
-    input  wire            comp_wrong,
+    input  wire            comp_right,
     input  wire [XLEN-1:0] comp_pc,
     input  wire [    31:0] comp_instr,
     input  wire [     4:0] comp_dst,
@@ -38,7 +38,6 @@ module apron_retire #(
   wire untracked;
   wire dst_match;
   wire write_accepted;
-  wire right_retire_dst;
 
   // A write to x0 is not a register write and is ignored by every check; this is the one
   // place the test is made.
@@ -53,13 +52,14 @@ module apron_retire #(
   assign orphan_flag = check_active && reg_write && !write_accepted;
 
   // The dual of the orphan: a right-path entry that owes a register write and makes none. A
-  // write to another register is already an orphan, so the two never coincide.
-  assign right_retire_dst = comp_valid && comp_tracked && !comp_wrong && comp_dst_valid
-      && !cap_exec_kill;
-  assign lost_wb_flag = check_active && right_retire_dst && !reg_write;
+  // write to another register is already an orphan, so the two never coincide. The
+  // scoreboard decides the tracked right-path completion; only the kill is added here.
+  assign lost_wb_flag = check_active && comp_right && comp_dst_valid && !cap_exec_kill
+      && !reg_write;
 
   // The completing instruction as every unit reports it: without a stored entry (untracked,
-  // or no completion at all) it is the expected PC with instr 0 (unknown).
+  // or no completion at all) it is the expected PC with instr 0 (unknown). This is the
+  // design's one place for that substitution.
   assign ev_pc = comp_tracked ? comp_pc : expected_pc;
   assign ev_instr = comp_tracked ? comp_instr : 32'd0;
 

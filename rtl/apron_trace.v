@@ -11,7 +11,8 @@ module apron_trace #(
     parameter integer REDIRECT_LAT = 1,
     parameter integer TDATA_WIDTH  = 128,
     parameter integer FIFO_DEPTH   = 16,
-    parameter integer EXT_TIMEBASE = 0
+    parameter integer EXT_TIMEBASE = 0,
+    parameter integer SB_SPARE     = 2
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -71,6 +72,7 @@ module apron_trace #(
   localparam LEGAL = ((XLEN == 32) || (XLEN == 64))
                   && ((NREGS == 32) || (NREGS == 16))
                   && (SB_SIZE >= 1) && (SB_SIZE <= 8)
+                  && (SB_SPARE >= 0) && (SB_SPARE <= 8)
                   && (EPOCH_W >= 1) && (EPOCH_W <= 4)
                   && (BYPASS >= 0) && (BYPASS <= 2)
                   && (REDIRECT_LAT >= 1) && (REDIRECT_LAT <= 3)
@@ -95,6 +97,7 @@ module apron_trace #(
   localparam [31:0] PARAM_BYPASS = BYPASS;
   localparam [31:0] PARAM_LAT = REDIRECT_LAT;
   localparam [31:0] PARAM_DEPTH = FIFO_DEPTH;
+  localparam [31:0] PARAM_SB_SPARE = SB_SPARE;
   localparam [31:0] PARAM_WORD = (PARAM_XLEN64 << `APRON_PARAM_XLEN64)
                                | (PARAM_NREGS16 << `APRON_PARAM_NREGS16)
                                | (PARAM_SB_SIZE << `APRON_PARAM_SB_SIZE_LSB)
@@ -103,7 +106,8 @@ module apron_trace #(
                                | (PARAM_LAT << `APRON_PARAM_LAT_LSB)
                                | (PARAM_TDATA256 << `APRON_PARAM_TDATA256)
                                | (PARAM_DEPTH << `APRON_PARAM_DEPTH_LSB)
-                               | (PARAM_EXT_TB << `APRON_PARAM_EXT_TIMEBASE);
+                               | (PARAM_EXT_TB << `APRON_PARAM_EXT_TIMEBASE)
+                               | (PARAM_SB_SPARE << `APRON_PARAM_SB_SPARE_LSB);
 
   // ---------------------------------------------------------------- capture stage
   wire               cap_fetch_valid;
@@ -188,7 +192,10 @@ module apron_trace #(
 
   // ---------------------------------------------------------------- arming
   wire [                   1:0] arm_state;
+  // Checking-active (ARMED, FROZEN, the arming cycle) drives every checker; tracing-active
+  // (ARMED, the arming cycle) drives the packer, whose port keeps its name.
   wire                          check_active;
+  wire                          trace_active;
   wire                          arm_start;
   wire                          session_end;
   wire                          end_is_freeze;
@@ -207,6 +214,7 @@ module apron_trace #(
       .freeze_trigger (freeze_trigger),
       .arm_state      (arm_state),
       .check_active   (check_active),
+      .trace_active   (trace_active),
       .arm_start      (arm_start),
       .session_end    (session_end),
       .end_is_freeze  (end_is_freeze),
@@ -249,6 +257,7 @@ module apron_trace #(
   wire [                  4:0] comp_dst;
   wire                         comp_dst_valid;
   wire                         comp_wrong;
+  wire                         comp_right;
   wire [             XLEN-1:0] comp_static_target;
   wire                         comp_offset_is_4;
   wire                         old_valid;
@@ -259,16 +268,18 @@ module apron_trace #(
   wire                         raw_flag;
   wire                         overrun_flag;
   wire                         underrun_flag;
+  wire                         raw_paused;
   wire                         untracked_mode;
   wire [`APRON_INFLIGHT_W-1:0] inflight_count;
   wire [          EPOCH_W-1:0] mon_epoch;
   wire                         mon_epoch_valid;
 
   apron_scoreboard #(
-      .XLEN   (XLEN),
-      .SB_SIZE(SB_SIZE),
-      .BYPASS (BYPASS),
-      .EPOCH_W(EPOCH_W)
+      .XLEN    (XLEN),
+      .SB_SIZE (SB_SIZE),
+      .SB_SPARE(SB_SPARE),
+      .BYPASS  (BYPASS),
+      .EPOCH_W (EPOCH_W)
   ) u_scoreboard (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -299,6 +310,7 @@ module apron_trace #(
       .comp_dst          (comp_dst),
       .comp_dst_valid    (comp_dst_valid),
       .comp_wrong        (comp_wrong),
+      .comp_right        (comp_right),
       .comp_static_target(comp_static_target),
       .comp_offset_is_4  (comp_offset_is_4),
       .old_valid         (old_valid),
@@ -309,6 +321,7 @@ module apron_trace #(
       .raw_flag          (raw_flag),
       .overrun_flag      (overrun_flag),
       .underrun_flag     (underrun_flag),
+      .raw_paused        (raw_paused),
       .untracked_mode    (untracked_mode),
       .inflight_count    (inflight_count)
   );
@@ -342,7 +355,7 @@ module apron_trace #(
       .cap_wb_data      (cap_wb_data),
       .comp_valid       (comp_valid),
       .comp_tracked     (comp_tracked),
-      .comp_wrong       (comp_wrong),
+      .comp_right       (comp_right),
       .comp_pc          (comp_pc),
       .comp_instr       (comp_instr),
       .comp_dst         (comp_dst),
@@ -420,6 +433,7 @@ module apron_trace #(
       .comp_valid        (comp_valid),
       .comp_tracked      (comp_tracked),
       .comp_wrong        (comp_wrong),
+      .comp_right        (comp_right),
       .comp_pc           (comp_pc),
       .comp_kind         (comp_kind),
       .comp_static_target(comp_static_target),
@@ -544,7 +558,7 @@ module apron_trace #(
   ) u_packer (
       .clk              (clk),
       .rst_n            (rst_n),
-      .check_active     (check_active),
+      .check_active     (trace_active),
       .arm_start        (arm_start),
       .session_end      (session_end),
       .end_is_freeze    (end_is_freeze),
@@ -694,6 +708,7 @@ module apron_trace #(
       .sticky_clear         (sticky_clear),
       .sticky_underrun_clear(sticky_underrun_clear),
       .arm_state            (arm_state),
+      .raw_paused           (raw_paused),
       .untracked_mode       (untracked_mode),
       .drops_pending        (drops_pending),
       .fifo_level           (fifo_level),

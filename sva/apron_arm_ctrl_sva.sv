@@ -1,6 +1,6 @@
-// Bound checker of apron_arm_ctrl: only the arcs of the arming state diagram, the active and
-// arming cycles, the session end and freeze pulses, and the freeze point set by the first
-// freeze trigger of a session (a later one, violation or cross-trigger, does not move it).
+// Bound checker of apron_arm_ctrl: only the arcs of the arming state diagram, the
+// checking-active, tracing-active and arming cycles, the session end and freeze pulses, and the
+// freeze point set by the first freeze trigger of a session (a later one does not move it).
 `include "apron_defs.vh"
 module apron_arm_ctrl_sva (
     input wire                      clk,
@@ -13,6 +13,7 @@ module apron_arm_ctrl_sva (
     input wire                      freeze_trigger,
     input wire [`APRON_STATE_W-1:0] arm_state,
     input wire                      check_active,
+    input wire                      trace_active,
     input wire                      arm_start,
     input wire                      session_end,
     input wire                      end_is_freeze,
@@ -68,25 +69,32 @@ module apron_arm_ctrl_sva (
   assert property (@(posedge clk) disable iff (!rst_n) state_frozen && ctrl_enable |=> state_frozen)
   else $error("arm_ctrl: FROZEN left while enabled");
 
-  // Active cycles: ARMED, or the arming cycle (WAIT_EMPTY, ENABLE, pipe_empty and start_ok).
+  // The freeze stops the trace, not the checker: checking-active is tracing-active or FROZEN.
+  a_check_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_active == (trace_active || state_frozen))
+  else $error("arm_ctrl: check_active is not tracing-active or FROZEN");
+
+  // Tracing-active cycles: ARMED, or the arming cycle (WAIT_EMPTY, ENABLE, pipe_empty and
+  // start_ok).
   a_active_states :
   assert property (@(posedge clk) disable iff (!rst_n)
-      check_active |-> (state_armed ||
+      trace_active |-> (state_armed ||
                         (state_wait && ctrl_enable && cap_pipe_empty && trace_start_ok)))
-  else $error("arm_ctrl: check_active outside ARMED and the arming cycle");
+  else $error("arm_ctrl: trace_active outside ARMED and the arming cycle");
 
   a_armed_is_active :
-  assert property (@(posedge clk) disable iff (!rst_n) state_armed |-> check_active)
+  assert property (@(posedge clk) disable iff (!rst_n) state_armed |-> trace_active)
   else $error("arm_ctrl: an ARMED cycle is not active");
 
   a_arm_start_is_arming_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arm_start |-> (state_wait && check_active && ctrl_enable && cap_pipe_empty &&
+      arm_start |-> (state_wait && trace_active && ctrl_enable && cap_pipe_empty &&
                      trace_start_ok))
   else $error("arm_ctrl: arm_start outside an arming cycle");
 
   a_wait_active_is_arm_start :
-  assert property (@(posedge clk) disable iff (!rst_n) state_wait && check_active |-> arm_start)
+  assert property (@(posedge clk) disable iff (!rst_n) state_wait && trace_active |-> arm_start)
   else $error("arm_ctrl: an active WAIT_EMPTY cycle without arm_start");
 
   a_arm_start_then_armed :
@@ -101,13 +109,13 @@ module apron_arm_ctrl_sva (
   // The end cycle is the first inactive cycle after an active one, and lasts one cycle.
   a_session_end_after_active :
   assert property (@(posedge clk) disable iff (!rst_n) session_end |-> ($past(
-      check_active
-  ) && !check_active && (state_off || state_frozen)))
+      trace_active
+  ) && !trace_active && (state_off || state_frozen)))
   else $error("arm_ctrl: session_end not in the first inactive cycle after a session");
 
   a_session_end_when_active_ends :
   assert property (@(posedge clk) disable iff (!rst_n)
-      check_active ##1 (rst_n && (state_off || state_frozen)) |-> session_end)
+      trace_active ##1 (rst_n && (state_off || state_frozen)) |-> session_end)
   else $error("arm_ctrl: a session ended without session_end");
 
   a_session_end_one_cycle :
@@ -134,13 +142,13 @@ module apron_arm_ctrl_sva (
   // A shadow count of the cycles since the trigger; MODE is stable while enabled.
   reg freeze_pending;
   reg [16:0] since_trigger;
-  wire count_start = check_active && freeze_trigger && mode_freeze_en && !freeze_pending;
-  wire last_active_cycle = check_active &&
+  wire count_start = trace_active && freeze_trigger && mode_freeze_en && !freeze_pending;
+  wire last_active_cycle = trace_active &&
       ((count_start && (mode_post_count == 16'd0)) ||
        (freeze_pending && (since_trigger == {1'b0, mode_post_count})));
 
   always @(posedge clk) begin
-    if (!rst_n || !check_active) begin
+    if (!rst_n || !trace_active) begin
       freeze_pending <= 1'b0;
       since_trigger  <= 17'd0;
     end else if (count_start) begin
@@ -165,7 +173,7 @@ module apron_arm_ctrl_sva (
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {arm_state, check_active, arm_start, session_end, frozen_event}
+      {arm_state, check_active, trace_active, arm_start, session_end, frozen_event}
   ))
   else $error("arm_ctrl: an output is unknown");
 
@@ -187,6 +195,7 @@ bind apron_arm_ctrl apron_arm_ctrl_sva u_apron_arm_ctrl_sva (
     .freeze_trigger (freeze_trigger),
     .arm_state      (arm_state),
     .check_active   (check_active),
+    .trace_active   (trace_active),
     .arm_start      (arm_start),
     .session_end    (session_end),
     .end_is_freeze  (end_is_freeze),

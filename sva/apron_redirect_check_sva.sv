@@ -23,6 +23,7 @@ module apron_redirect_check_sva #(
     input logic                     comp_valid,
     input logic                     comp_tracked,
     input logic                     comp_wrong,
+    input logic                     comp_right,
     input logic [         XLEN-1:0] comp_pc,
     input logic [`APRON_KIND_W-1:0] comp_kind,
     input logic [         XLEN-1:0] comp_static_target,
@@ -38,8 +39,9 @@ module apron_redirect_check_sva #(
 );
   localparam logic [XLEN-1:0] Four = XLEN'(4);
 
-  wire right_retire = comp_valid && comp_tracked && !comp_wrong && !cap_exec_kill;
-  wire right_killed = comp_valid && comp_tracked && !comp_wrong && cap_exec_kill;
+  // The tracked right-path decision is the scoreboard's comp_right, qualified by the kill.
+  wire right_retire = comp_valid && comp_right && !cap_exec_kill;
+  wire right_killed = comp_valid && comp_right && cap_exec_kill;
   wire wrong_retire = comp_valid && comp_tracked && comp_wrong && !cap_exec_kill;
   wire wrong_killed = comp_valid && comp_tracked && comp_wrong && cap_exec_kill;
   wire untracked_retire = comp_valid && !comp_tracked && !cap_exec_kill;

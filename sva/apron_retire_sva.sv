@@ -17,7 +17,7 @@ module apron_retire_sva #(
     input logic [XLEN-1:0] cap_wb_data,
     input logic            comp_valid,
     input logic            comp_tracked,
-    input logic            comp_wrong,
+    input logic            comp_right,
     input logic [XLEN-1:0] comp_pc,
     input logic [    31:0] comp_instr,
     input logic [     4:0] comp_dst,
@@ -41,11 +41,11 @@ module apron_retire_sva #(
     assert (reg_write == (cap_wb_en && (cap_wb_rd != `APRON_REG_X0)))
     else $error("retire: reg_write is not wb_en with rd other than x0");
 
-    // A stored right-path entry with a destination completes without kill and without a
-    // register write; untracked, killed and wrong-path completions are not checked.
+    // A tracked right-path completion (the scoreboard's comp_right) with a destination,
+    // without kill and without a register write; nothing else is checked.
     a_lost_wb_exact :
-    assert (lost_wb_flag == (check_active && comp_valid && comp_tracked && !comp_wrong &&
-                             comp_dst_valid && !cap_exec_kill && !reg_write))
+    assert (lost_wb_flag == (check_active && comp_right && comp_dst_valid && !cap_exec_kill &&
+                             !reg_write))
     else $error("retire: lost_wb_flag does not follow its rule");
 
     a_lost_wb_not_orphan :

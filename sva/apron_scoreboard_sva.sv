@@ -1,12 +1,13 @@
-// Bound checker of apron_scoreboard: slot accounting, the untracked mode, completion and
-// underrun consistency, nothing flagged in inactive cycles, and the static target of a
-// same-cycle insert taken from the issue path.
+// Bound checker of apron_scoreboard: slot accounting with the spare slots, the gap and the
+// fallback, the RAW pause, completion order, comp_right and underrun consistency, nothing
+// flagged in inactive cycles, and the static target of a same-cycle insert.
 `include "apron_defs.vh"
 module apron_scoreboard_sva #(
-    parameter integer XLEN    = 32,
-    parameter integer SB_SIZE = 2,
-    parameter integer BYPASS  = 0,
-    parameter integer EPOCH_W = 1
+    parameter integer XLEN     = 32,
+    parameter integer SB_SIZE  = 2,
+    parameter integer SB_SPARE = 2,
+    parameter integer BYPASS   = 0,
+    parameter integer EPOCH_W  = 1
 ) (
     input wire                         clk,
     input wire                         rst_n,
@@ -20,6 +21,7 @@ module apron_scoreboard_sva #(
     input wire                         comp_valid,
     input wire                         comp_tracked,
     input wire                         comp_wrong,
+    input wire                         comp_right,
     input wire [             XLEN-1:0] comp_static_target,
     input wire                         comp_offset_is_4,
     input wire                         old_valid,
@@ -27,14 +29,21 @@ module apron_scoreboard_sva #(
     input wire                         raw_flag,
     input wire                         overrun_flag,
     input wire                         underrun_flag,
+    input wire                         raw_paused,
     input wire                         untracked_mode,
     input wire [`APRON_INFLIGHT_W-1:0] inflight_count,
-    // Internal: one valid bit per stored slot.
-    input wire [          SB_SIZE-1:0] slot_valid
+    // Internal: one valid bit per stored slot, the slots older than the gap, the gap count
+    // and the fallback.
+    input wire [ SB_SIZE+SB_SPARE-1:0] slot_valid,
+    input wire [ SB_SIZE+SB_SPARE-1:0] slot_ahead,
+    input wire [`APRON_INFLIGHT_W-1:0] gap_count,
+    input wire                         fallback
 );
 
+  localparam integer SbSlots = SB_SIZE + SB_SPARE;
   localparam [`APRON_INFLIGHT_W-1:0] InflightMax = {`APRON_INFLIGHT_W{1'b1}};
   localparam [`APRON_INFLIGHT_W-1:0] InflightFull = SB_SIZE[`APRON_INFLIGHT_W-1:0];
+  localparam [`APRON_INFLIGHT_W-1:0] InflightSlots = SbSlots[`APRON_INFLIGHT_W-1:0];
 
   wire [`APRON_INFLIGHT_W-1:0] stored_count = `APRON_INFLIGHT_W'($countones(slot_valid));
   // The count the in-flight register must hold after this cycle, saturating at 255.
@@ -43,9 +52,18 @@ module apron_scoreboard_sva #(
       inflight_sum[`APRON_INFLIGHT_W] ? InflightMax : inflight_sum[`APRON_INFLIGHT_W-1:0];
 
   // Slot accounting.
-  a_stored_le_size :
-  assert property (@(posedge clk) disable iff (!rst_n) stored_count <= InflightFull)
-  else $error("scoreboard: more entries stored than SB_SIZE");
+  a_stored_le_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) stored_count <= InflightSlots)
+  else $error("scoreboard: more entries stored than SB_SIZE + SB_SPARE");
+
+  // The spare slots hold entries only while RAW is paused.
+  a_spare_only_paused :
+  assert property (@(posedge clk) disable iff (!rst_n) stored_count > InflightFull |-> raw_paused)
+  else $error("scoreboard: a spare slot holds an entry while RAW is not paused");
+
+  a_paused_beyond_size :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight_count > InflightFull |-> raw_paused)
+  else $error("scoreboard: more than SB_SIZE in flight while RAW is not paused");
 
   a_inflight_ge_stored :
   assert property (@(posedge clk) disable iff (!rst_n) inflight_count >= stored_count)
@@ -54,13 +72,33 @@ module apron_scoreboard_sva #(
   a_tracked_count_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
       !untracked_mode |-> (inflight_count == stored_count))
-  else $error("scoreboard: outside the untracked mode the in-flight count is not the stored count");
+  else $error("scoreboard: with nothing untracked the in-flight count is not the stored count");
 
-  a_no_store_while_untracked :
-  assert property (@(posedge clk) disable iff (!rst_n) untracked_mode |=> (stored_count <= $past(
+  // The gap: counted with the stored entries, the older ones a prefix of the slots.
+  a_gap_accounting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !fallback |-> (inflight_count == stored_count + gap_count))
+  else $error("scoreboard: gap count plus stored entries is not the in-flight count");
+
+  a_ahead_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((slot_ahead & ~slot_valid) == '0) && ((slot_ahead & (slot_ahead + 1'b1)) == '0))
+  else $error("scoreboard: the entries older than the gap are not a prefix of the stored slots");
+
+  a_ahead_needs_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) (gap_count == 0) |-> (slot_ahead == '0))
+  else $error("scoreboard: entries marked older than a gap that does not exist");
+
+  a_untracked_is_gap_or_fallback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      untracked_mode == ((gap_count != 0) || fallback))
+  else $error("scoreboard: untracked_mode is not the gap or the fallback");
+
+  a_no_store_in_fallback :
+  assert property (@(posedge clk) disable iff (!rst_n) fallback |=> (stored_count <= $past(
       stored_count
   )))
-  else $error("scoreboard: an entry was stored in the untracked mode");
+  else $error("scoreboard: an entry was stored in the fallback");
 
   a_inflight_next :
   assert property (@(posedge clk) disable iff (!rst_n) check_active |=> (inflight_count == $past(
@@ -78,35 +116,102 @@ module apron_scoreboard_sva #(
                                             (slot_valid == '0))
   else $error("scoreboard: not empty after reset");
 
-  // The untracked mode.
-  a_untracked_no_raw :
-  assert property (@(posedge clk) disable iff (!rst_n) untracked_mode |-> !raw_flag)
-  else $error("scoreboard: RAW raised in the untracked mode");
+  // The RAW pause and the untracked mode.
+  a_paused_no_raw :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_paused |-> !raw_flag)
+  else $error("scoreboard: RAW raised while paused");
+
+  a_untracked_is_paused :
+  assert property (@(posedge clk) disable iff (!rst_n) untracked_mode |-> raw_paused)
+  else $error("scoreboard: untracked mode without the RAW pause");
 
   a_untracked_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) untracked_mode |-> (inflight_count != 0))
   else $error("scoreboard: untracked mode with nothing in flight");
 
-  a_overrun_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      overrun_flag |-> (check_active && cap_decode_fire && !cap_exec_fire && !untracked_mode &&
-                        (inflight_count == InflightFull)))
-  else $error("scoreboard: overrun without an issue into a full scoreboard");
+  a_paused_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_paused |-> (inflight_count != 0))
+  else $error("scoreboard: RAW paused with nothing in flight");
 
+  // Every issue that leaves more than SB_SIZE in flight overruns, in the untracked mode too.
   a_overrun_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (check_active && cap_decode_fire && !cap_exec_fire && !untracked_mode &&
-       (inflight_count == InflightFull)) |-> overrun_flag)
-  else $error("scoreboard: an issue into a full scoreboard did not overrun");
+      overrun_flag == (check_active && cap_decode_fire &&
+                       ((inflight_count > InflightFull) ||
+                        ((inflight_count == InflightFull) && !cap_exec_fire))))
+  else $error("scoreboard: overrun_flag is not an issue leaving more than SB_SIZE in flight");
 
-  a_overrun_starts_untracked :
-  assert property (@(posedge clk) disable iff (!rst_n) overrun_flag |=> untracked_mode)
-  else $error("scoreboard: an overrun did not start the untracked mode");
+  a_overrun_pauses :
+  assert property (@(posedge clk) disable iff (!rst_n) overrun_flag |=> raw_paused)
+  else $error("scoreboard: an overrun did not pause RAW");
 
-  a_untracked_ends_at_zero :
+  a_pause_only_by_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !raw_paused ##1 raw_paused |-> $past(
+      overrun_flag
+  ))
+  else $error("scoreboard: RAW paused without an overrun");
+
+  // An issue that finds every slot full (a tracked completion frees one first) extends the
+  // gap, or starts the fallback when stored entries are younger than the gap.
+  wire active_issue = check_active && cap_decode_fire;
+  wire tracked_removal = comp_tracked && (stored_count != 0);
+  wire finds_full = active_issue && !fallback && (stored_count == InflightSlots) &&
+      !tracked_removal;
+  wire gap_completes = comp_valid && !comp_tracked && (gap_count != 0);
+  wire gap_left = (gap_count != 0) && !(gap_completes && (gap_count == 1));
+  wire has_younger = (slot_valid & ~slot_ahead) != '0;
+
+  a_full_overruns :
+  assert property (@(posedge clk) disable iff (!rst_n) finds_full |-> overrun_flag)
+  else $error("scoreboard: an issue into full slots did not overrun");
+
+  a_gap_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      untracked_mode && check_active && (inflight_after != 0) |=> untracked_mode)
-  else $error("scoreboard: the untracked mode ended with instructions in flight");
+      finds_full && !gap_left |=> (gap_count == 1) && (slot_ahead == slot_valid) && !fallback)
+  else $error("scoreboard: an issue into full slots without a gap did not start one");
+
+  a_gap_join :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finds_full && gap_left && !has_younger && (inflight_count != InflightMax) |=>
+      (gap_count == $past(
+      gap_count
+  ) + 1'b1) && !fallback)
+  else $error("scoreboard: an issue into full slots behind the gap did not join it");
+
+  a_fallback_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finds_full && gap_left && has_younger |=> fallback || (inflight_count == 0))
+  else $error("scoreboard: a second gap did not start the fallback");
+
+  a_fallback_only_by_second_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) !fallback ##1 fallback |-> $past(
+      finds_full && gap_left && has_younger
+  ))
+  else $error("scoreboard: the fallback started without a second gap");
+
+  a_store_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_issue && !fallback && !finds_full && !(comp_valid && (inflight_count == 0)) |=>
+      (stored_count == $past(
+      stored_count
+  ) + 1'b1 - $past(
+      tracked_removal
+  )))
+  else $error("scoreboard: an issue that found a free slot was not stored");
+
+  a_fallback_ends_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fallback && check_active |=> fallback == (inflight_count != 0))
+  else $error("scoreboard: the fallback did not last exactly until nothing was in flight");
+
+  a_paused_ends_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      raw_paused && check_active |=> raw_paused == (inflight_count != 0))
+  else $error("scoreboard: the RAW pause did not last exactly until nothing was in flight");
+
+  a_inactive_unpaused :
+  assert property (@(posedge clk) disable iff (!rst_n) !check_active |=> !raw_paused)
+  else $error("scoreboard: RAW paused after an inactive cycle");
 
   // Completions.
   a_tracked_implies_valid :
@@ -133,10 +238,23 @@ module apron_scoreboard_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) comp_valid && !comp_tracked |-> !comp_wrong)
   else $error("scoreboard: comp_wrong on an untracked completion");
 
-  a_untracked_comp_only_untracked :
+  a_comp_right_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      comp_valid && !comp_tracked |-> (untracked_mode && (stored_count == 0)))
-  else $error("scoreboard: an untracked completion with stored entries or outside the mode");
+      comp_right == (comp_valid && comp_tracked && !comp_wrong))
+  else $error("scoreboard: comp_right is not a tracked right-path completion");
+
+  // Completion order: stored entries older than the gap, the gap, the younger ones, then the
+  // fallback's instructions.
+  a_untracked_comp_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comp_valid && !comp_tracked |->
+      ((gap_count != 0) && !slot_ahead[0]) || (fallback && (gap_count == 0) && (stored_count == 0)))
+  else $error("scoreboard: an untracked completion while a stored entry is the oldest");
+
+  a_tracked_comp_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comp_valid && comp_tracked && (stored_count != 0) |-> (gap_count == 0) || slot_ahead[0])
+  else $error("scoreboard: a stored entry completed while the gap was ahead of it");
 
   a_rp_redirect_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -152,8 +270,8 @@ module apron_scoreboard_sva #(
 
   a_old_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      check_active |-> (old_valid == ((stored_count != 0) ||
-                                      (cap_decode_fire && (inflight_count == 0)))))
+      check_active |-> (old_valid == (((stored_count != 0) && ((gap_count == 0) || slot_ahead[0]))
+                                      || (cap_decode_fire && (inflight_count == 0)))))
   else $error("scoreboard: old_valid does not match the stored entries and the same-cycle insert");
 
   // Nothing is flagged or completed in an inactive cycle.
@@ -172,8 +290,10 @@ module apron_scoreboard_sva #(
         raw_flag,
         overrun_flag,
         underrun_flag,
+        raw_paused,
         untracked_mode,
         inflight_count,
+        comp_right,
         old_valid
       }
   ))
@@ -181,6 +301,22 @@ module apron_scoreboard_sva #(
 
   c_overrun :
   cover property (@(posedge clk) disable iff (!rst_n) overrun_flag);
+  c_overrun_untracked :
+  cover property (@(posedge clk) disable iff (!rst_n) overrun_flag && untracked_mode);
+  c_spare_comp :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      comp_tracked && raw_paused && !untracked_mode);
+  c_gap_join :
+  cover property (@(posedge clk) disable iff (!rst_n) finds_full && gap_left && !has_younger);
+  c_store_behind_gap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      active_issue && !fallback && !finds_full && (gap_count != 0));
+  c_tracked_after_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) comp_tracked && (gap_count == 0) && $past(
+      gap_count != 0
+  ) && !fallback);
+  c_fallback :
+  cover property (@(posedge clk) disable iff (!rst_n) finds_full && gap_left && has_younger);
   c_untracked_comp :
   cover property (@(posedge clk) disable iff (!rst_n) comp_valid && !comp_tracked);
   c_full_issue_complete :
@@ -199,10 +335,11 @@ module apron_scoreboard_sva #(
 endmodule
 
 bind apron_scoreboard apron_scoreboard_sva #(
-    .XLEN   (XLEN),
-    .SB_SIZE(SB_SIZE),
-    .BYPASS (BYPASS),
-    .EPOCH_W(EPOCH_W)
+    .XLEN    (XLEN),
+    .SB_SIZE (SB_SIZE),
+    .SB_SPARE(SB_SPARE),
+    .BYPASS  (BYPASS),
+    .EPOCH_W (EPOCH_W)
 ) u_apron_scoreboard_sva (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -216,6 +353,7 @@ bind apron_scoreboard apron_scoreboard_sva #(
     .comp_valid        (comp_valid),
     .comp_tracked      (comp_tracked),
     .comp_wrong        (comp_wrong),
+    .comp_right        (comp_right),
     .comp_static_target(comp_static_target),
     .comp_offset_is_4  (comp_offset_is_4),
     .old_valid         (old_valid),
@@ -223,7 +361,11 @@ bind apron_scoreboard apron_scoreboard_sva #(
     .raw_flag          (raw_flag),
     .overrun_flag      (overrun_flag),
     .underrun_flag     (underrun_flag),
+    .raw_paused        (raw_paused),
     .untracked_mode    (untracked_mode),
     .inflight_count    (inflight_count),
-    .slot_valid        (slot_valid_reg)
+    .slot_valid        (slot_valid_reg),
+    .slot_ahead        (slot_ahead_reg),
+    .gap_count         (gap_count_reg),
+    .fallback          (fallback_reg)
 );

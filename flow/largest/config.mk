@@ -2,7 +2,7 @@
 export DESIGN_NAME = apron_trace
 export DESIGN_NICKNAME = apron_trace_largest
 export VERILOG_TOP_PARAMS = XLEN 64 NREGS 32 SB_SIZE 8 EPOCH_W 4 BYPASS 2 REDIRECT_LAT 3 \
-                            TDATA_WIDTH 256 FIFO_DEPTH 32 EXT_TIMEBASE 1
+                            TDATA_WIDTH 256 FIFO_DEPTH 32 EXT_TIMEBASE 1 SB_SPARE 8
 
 include $(dir $(DESIGN_CONFIG))../common.mk
 
