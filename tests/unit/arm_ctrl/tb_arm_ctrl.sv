@@ -1,6 +1,7 @@
 // Unit test of apron_arm_ctrl against a reference of the arming rules: OFF, WAIT_EMPTY, ARMED,
-// FROZEN; the arming cycle, disable, re-enable, the post-trigger freeze (started by the first
-// freeze trigger of a session, violation or cross-trigger) and the session end.
+// FROZEN; the arming cycle, the checking-active and tracing-active cycles (FROZEN checks but does
+// not trace), disable, re-enable, the post-trigger freeze (started by the first freeze trigger of
+// a session, violation or cross-trigger) and the session end.
 `include "apron_defs.vh"
 module tb_arm_ctrl;
   localparam int WatchdogCycles = 400000;
@@ -15,6 +16,7 @@ module tb_arm_ctrl;
   logic                      freeze_trigger = 1'b0;
   logic [`APRON_STATE_W-1:0] arm_state;
   logic                      check_active;
+  logic                      trace_active;
   logic                      arm_start;
   logic                      session_end;
   logic                      end_is_freeze;
@@ -31,6 +33,7 @@ module tb_arm_ctrl;
       .freeze_trigger (freeze_trigger),
       .arm_state      (arm_state),
       .check_active   (check_active),
+      .trace_active   (trace_active),
       .arm_start      (arm_start),
       .session_end    (session_end),
       .end_is_freeze  (end_is_freeze),
@@ -48,13 +51,16 @@ module tb_arm_ctrl;
   logic ref_frozen_event;
   logic ref_known;  // the reference has seen a reset
   logic [`APRON_STATE_W-1:0] ref_last_state;  // the state of the cycle checked last
-  // Values of the current cycle, for the directed checks.
+  // Values of the current cycle, for the directed checks: checking-active, tracing-active.
   logic ref_active;
+  logic ref_trace;
   logic ref_arm_start;
 
   int cycle = 0;
   int unsigned sessions = 0;
   int unsigned freezes = 0;
+  int unsigned frozen_checking = 0;  // FROZEN cycles seen checking-active
+  int unsigned frozen_triggers = 0;  // freeze triggers in FROZEN, which must change nothing
   logic [31:0] rng_state;
 
   function automatic logic [31:0] rng_next();
@@ -104,20 +110,27 @@ module tb_arm_ctrl;
     logic freeze_now;
     // The arming cycle needs ENABLE: a WAIT_EMPTY cycle with ENABLE just cleared does not arm.
     ref_arm_start = (ref_state == `APRON_ST_WAIT_EMPTY) && ctrl_enable && cap_pipe_empty && trace_start_ok;
-    ref_active = (ref_state == `APRON_ST_ARMED) || ref_arm_start;
+    ref_trace = (ref_state == `APRON_ST_ARMED) || ref_arm_start;
+    // FROZEN stops the trace, not the checker.
+    ref_active = ref_trace || (ref_state == `APRON_ST_FROZEN);
     if (rst_n && ref_known) begin
       compare("arm_state", 32'(ref_state), 32'(arm_state));
       compare("check_active", 32'(ref_active), 32'(check_active));
+      compare("trace_active", 32'(ref_trace), 32'(trace_active));
+      if (ref_state == `APRON_ST_FROZEN) begin
+        frozen_checking++;
+        if (freeze_trigger) frozen_triggers++;
+      end
       compare("arm_start", 32'(ref_arm_start), 32'(arm_start));
       compare("session_end", 32'(ref_session_end), 32'(session_end));
       if (ref_session_end) compare("end_is_freeze", 32'(ref_end_is_freeze), 32'(end_is_freeze));
       compare("frozen_event", 32'(ref_frozen_event), 32'(frozen_event));
     end
-    // The freeze: the trigger cycle plus POST_COUNT more active cycles, then FROZEN.
+    // The freeze: the trigger cycle plus POST_COUNT more tracing-active cycles, then FROZEN.
     freeze_now = 1'b0;
     next_counting = ref_counting;
     next_count_left = ref_count_left;
-    if (ref_active) begin
+    if (ref_trace) begin
       if (ref_counting) begin
         if (ref_count_left <= 1) begin
           freeze_now = 1'b1;
@@ -145,8 +158,8 @@ module tb_arm_ctrl;
         default: next_state = `APRON_ST_FROZEN;
       endcase
     end
-    // The end cycle is the first inactive cycle after an active one.
-    ref_session_end = ref_active && (next_state == `APRON_ST_OFF || next_state == `APRON_ST_FROZEN);
+    // The end cycle is the first cycle that is not tracing-active after a tracing-active one.
+    ref_session_end = ref_trace && (next_state == `APRON_ST_OFF || next_state == `APRON_ST_FROZEN);
     ref_end_is_freeze = ref_session_end && (next_state == `APRON_ST_FROZEN);
     ref_frozen_event = ref_end_is_freeze;
     if (ref_session_end) sessions++;
@@ -213,10 +226,13 @@ module tb_arm_ctrl;
     mode_post_count = post_count;
   endtask
 
-  function automatic void expect_now(logic [`APRON_STATE_W-1:0] state, logic active, logic start,
+  // tracing: the cycle is tracing-active; it is checking-active then too, and in FROZEN.
+  function automatic void expect_now(logic [`APRON_STATE_W-1:0] state, logic tracing, logic start,
                                      string what);
     compare({"directed ", what, ": arm_state"}, 32'(state), 32'(arm_state));
-    compare({"directed ", what, ": check_active"}, 32'(active), 32'(check_active));
+    compare({"directed ", what, ": trace_active"}, 32'(tracing), 32'(trace_active));
+    compare({"directed ", what, ": check_active"}, 32'(tracing || (state == `APRON_ST_FROZEN)),
+            32'(check_active));
     compare({"directed ", what, ": arm_start"}, 32'(start), 32'(arm_start));
   endfunction
 
@@ -366,9 +382,13 @@ module tb_arm_ctrl;
     step(1, 1, 1, 1);
     expect_now(`APRON_ST_FROZEN, 0, 0, "frozen at the first trigger's point");
     compare("directed: frozen_event, repeated triggers", 1, 32'(frozen_event));
+    // FROZEN checks on: a freeze trigger there (a violation or cross-trigger of the checking
+    // path) leaves the state, the end pulses and the trace as they are.
     repeat (3) begin
       step(1, 1, 1, 1);
-      expect_now(`APRON_ST_FROZEN, 0, 0, "triggers in FROZEN ignored");
+      expect_now(`APRON_ST_FROZEN, 0, 0, "triggers in FROZEN change nothing");
+      compare("directed: no session_end in FROZEN", 0, 32'(session_end));
+      compare("directed: no frozen_event in FROZEN", 0, 32'(frozen_event));
     end
     // A long freeze count, to cover a count wider than a few bits.
     disable_and_set(1'b1, 16'd300);
@@ -398,9 +418,10 @@ module tb_arm_ctrl;
         logic pipe_empty, start_ok;
         pipe_empty = chance(empty_percent);
         start_ok   = chance(80);
-        // Mostly in active cycles, as the capture unit raises it; sometimes anywhere.
+        // Mostly in checking-active cycles (FROZEN included), as the capture unit raises it;
+        // sometimes anywhere.
         if (!chance(20))
-          trigger = trigger && ((ref_state == `APRON_ST_ARMED) ||
+          trigger = trigger && ((ref_state == `APRON_ST_ARMED) || (ref_state == `APRON_ST_FROZEN) ||
                                 (ref_state == `APRON_ST_WAIT_EMPTY && enable && pipe_empty && start_ok));
         drive_cycle(1'b0, enable, pipe_empty, start_ok, trigger);
       end
@@ -436,9 +457,17 @@ module tb_arm_ctrl;
       apply_reset(2);
       run_random(20000, 10 + 30 * s);
     end
-    if (sessions < 50 || freezes < 10)
-      $fatal(1, "coverage: only %0d sessions and %0d freezes", sessions, freezes);
-    $display("tb_arm_ctrl: %0d session ends, %0d freezes", sessions, freezes);
+    if (sessions < 50 || freezes < 10 || frozen_checking < 1000 || frozen_triggers < 50)
+      $fatal(
+          1,
+          "coverage: only %0d sessions, %0d freezes, %0d FROZEN cycles, %0d triggers in FROZEN",
+          sessions,
+          freezes,
+          frozen_checking,
+          frozen_triggers
+      );
+    $display("tb_arm_ctrl: %0d session ends, %0d freezes, %0d FROZEN cycles (%0d with a trigger)",
+             sessions, freezes, frozen_checking, frozen_triggers);
     $display("TEST PASSED");
     $finish;
   end

@@ -12,9 +12,11 @@ module tb_axil_regs #(
   // Eight classes (LOST_WB in bit 7) and four interrupt bits (TRIG_IN in bit 3).
   localparam integer NumClasses = 8;
   localparam integer IrqW = 4;
-  // Any parameter word will do; these are the defaults, and at XLEN 64 the largest corner
-  // with EXT_TIMEBASE (bit 20).
-  localparam logic [31:0] ParamWord = (XLEN == 64) ? 32'h0018_3D21 : 32'h0004_0848;
+  // Any parameter word will do; these are the defaults (SB_SPARE 2 in [24:21]), and at XLEN 64
+  // the largest corner with EXT_TIMEBASE (bit 20) and SB_SPARE 8.
+  localparam logic [31:0] ParamWord = (XLEN == 64) ? 32'h0118_3D21 : 32'h0044_0848;
+  // VERSION of the register map: 1.1.0.
+  localparam logic [31:0] VersionWord = 32'h0001_0100;
   // Every MODE bit is a field: [7:0] CLASS_EN, 8, 9, 10, 11 TRIG_IN_EN, [15:12], [31:16].
   localparam logic [31:0] ModeMask = 32'hFFFF_FFFF;
   localparam logic [31:0] ModeReset = 32'h0000_02FF;
@@ -72,6 +74,7 @@ module tb_axil_regs #(
   wire [NumClasses-1:0] sticky_clear;
   wire sticky_underrun_clear;
   logic [`APRON_STATE_W-1:0] arm_state = '0;
+  logic raw_paused = 1'b0;
   logic untracked_mode = 1'b0;
   logic drops_pending = 1'b0;
   logic [5:0] fifo_level = '0;
@@ -156,6 +159,7 @@ module tb_axil_regs #(
       .sticky_clear         (sticky_clear),
       .sticky_underrun_clear(sticky_underrun_clear),
       .arm_state            (arm_state),
+      .raw_paused           (raw_paused),
       .untracked_mode       (untracked_mode),
       .drops_pending        (drops_pending),
       .fifo_level           (fifo_level),
@@ -312,12 +316,12 @@ module tb_axil_regs #(
       inflight_count,
       2'd0,
       fifo_level,
-      1'b0,
+      untracked_mode,
       ts_step_err,
       cap_valid,
       drops_pending,
       sticky_classes[`APRON_CLASS_OVERRUN],
-      untracked_mode,
+      raw_paused,
       arm_state
     };
   endfunction
@@ -341,7 +345,7 @@ module tb_axil_regs #(
       data = class_counts[(word_addr-`APRON_REG_CLASS_COUNT0)*8+:32];
     case (word_addr)
       `APRON_REG_ID: data = `APRON_ID_VALUE;
-      `APRON_REG_VERSION: data = `APRON_VERSION_VALUE;
+      `APRON_REG_VERSION: data = VersionWord;
       `APRON_REG_PARAM: data = ParamWord;
       `APRON_REG_CTRL: data = {31'd0, ref_enable};
       `APRON_REG_MODE: data = ref_mode;
@@ -560,7 +564,8 @@ module tb_axil_regs #(
   always @(negedge clk) begin
     if (status_random) begin
       arm_state = 2'(rnd32());
-      untracked_mode = chance(30);
+      raw_paused = chance(30);
+      untracked_mode = raw_paused && chance(50);
       drops_pending = chance(30);
       fifo_level = 6'(rnd32());
       inflight_count = 8'(rnd32());
@@ -754,7 +759,7 @@ module tb_axil_regs #(
   // ------------------------------------------------------------------ directed tests
   task automatic test_reset_values();
     read_expect(`APRON_REG_ID, `APRON_ID_VALUE, `APRON_RESP_OKAY, "ID");
-    read_expect(`APRON_REG_VERSION, `APRON_VERSION_VALUE, `APRON_RESP_OKAY, "VERSION");
+    read_expect(`APRON_REG_VERSION, VersionWord, `APRON_RESP_OKAY, "VERSION");
     read_expect(`APRON_REG_PARAM, ParamWord, `APRON_RESP_OKAY, "PARAM");
     read_expect(`APRON_REG_CTRL, 32'h0000_0001, `APRON_RESP_OKAY, "CTRL reset");
     read_expect(`APRON_REG_MODE, 32'h0000_02FF, `APRON_RESP_OKAY, "MODE reset");
@@ -778,13 +783,15 @@ module tb_axil_regs #(
 
   task automatic test_status_fields();
     arm_state = `APRON_ST_ARMED;
+    raw_paused = 1'b1;
     untracked_mode = 1'b1;
     drops_pending = 1'b0;
     fifo_level = 6'd37;
     inflight_count = 8'd201;
     idle(1);
-    read_expect(`APRON_REG_STATUS, 32'h00C9_2506, `APRON_RESP_OKAY, "STATUS fields 1");
+    read_expect(`APRON_REG_STATUS, 32'h00C9_2586, `APRON_RESP_OKAY, "STATUS fields 1");
     arm_state = `APRON_ST_FROZEN;
+    raw_paused = 1'b1;
     untracked_mode = 1'b0;
     drops_pending = 1'b1;
     fifo_level = 6'd63;
@@ -797,7 +804,14 @@ module tb_axil_regs #(
     cap_valid_set = 1'b0;
     ts_step_set = 1'b0;
     idle(1);
-    read_expect(`APRON_REG_STATUS, 32'h00FF_3F7B, `APRON_RESP_OKAY, "STATUS fields 2, TS_STEP");
+    read_expect(`APRON_REG_STATUS, 32'h00FF_3F7F, `APRON_RESP_OKAY,
+                "STATUS fields 2, RAW_PAUSED without UNTRACKED, TS_STEP");
+    // Each live bit on its own field: UNTRACKED in [7], RAW_PAUSED in [2].
+    raw_paused = 1'b0;
+    untracked_mode = 1'b1;
+    idle(1);
+    read_expect(`APRON_REG_STATUS, 32'h00FF_3FFB, `APRON_RESP_OKAY, "STATUS UNTRACKED alone");
+    untracked_mode = 1'b0;
     cap_instr = 32'hDEAD_BEEF;
     cap_class = 8'hD5;
     cap_underrun = 1'b1;

@@ -32,6 +32,7 @@ module tb_redirect_check #(
   logic comp_valid;
   logic comp_tracked;
   logic comp_wrong;
+  logic comp_right;
   logic [XLEN-1:0] comp_pc;
   logic [31:0] comp_instr;  // the bench's instruction; the unit sees only what follows from it
   logic [`APRON_KIND_W-1:0] comp_kind;
@@ -66,6 +67,7 @@ module tb_redirect_check #(
       .comp_valid        (comp_valid),
       .comp_tracked      (comp_tracked),
       .comp_wrong        (comp_wrong),
+      .comp_right        (comp_right),
       .comp_pc           (comp_pc),
       .comp_kind         (comp_kind),
       .comp_static_target(comp_static_target),
@@ -277,7 +279,8 @@ module tb_redirect_check #(
         end
         // PC sequence.
         if (comp_valid) begin
-          if (comp_tracked && !comp_wrong && !cap_exec_kill) begin
+          // The right-path cases take the scoreboard's one decision, comp_right.
+          if (comp_right && !cap_exec_kill) begin
             if (ref_exp_valid && comp_pc != ref_exp_pc) exp_pcseq = 1'b1;  // (a)
             // (d) and (e) compare the entry's stored static target and offset-is-4 bit.
             if ((comp_kind == `APRON_KIND_BRANCH || comp_kind == `APRON_KIND_JAL) &&
@@ -287,7 +290,7 @@ module tb_redirect_check #(
               exp_pcseq = 1'b1;  // (e)
             next_exp_pc = cap_exec_redirect ? cap_exec_target : comp_pc + Four;
             next_exp_valid = 1'b1;
-          end else if (comp_tracked && !comp_wrong && cap_exec_kill) begin
+          end else if (comp_right && cap_exec_kill) begin
             exp_pcseq = 1'b1;  // (b) skipped retire
             next_exp_pc = comp_pc + Four;
             next_exp_valid = 1'b1;
@@ -372,6 +375,7 @@ module tb_redirect_check #(
     comp_valid = 1'b0;
     comp_tracked = 1'b0;
     comp_wrong = 1'b0;
+    comp_right = 1'b0;
     comp_pc = rnd_xlen();
     comp_instr = rnd32();
     comp_kind = 3'(rnd32());
@@ -392,6 +396,8 @@ module tb_redirect_check #(
     comp_valid = 1'b1;
     comp_tracked = tracked;
     comp_wrong = tracked ? wrong : 1'b0;
+    // The scoreboard's tracked right-path completion, kill not considered.
+    comp_right = tracked && !wrong;
     cap_exec_kill = kill;
     cap_exec_redirect = redirect;
     cap_exec_target = target;

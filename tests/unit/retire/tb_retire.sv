@@ -1,7 +1,9 @@
 // Unit test of apron_retire (combinational): the register-write test, every ORPHAN and LOST_WB
 // case and every retire-event field, exhaustively over the control pins and then on seeded
 // random data, against a reference written from doc/spec.rst ("Violation classes" and "Unit
-// interfaces"). The unit holds no state, so reset in operation does not apply.
+// interfaces"). The tracked right-path decision comes from the scoreboard as comp_right; the
+// bench derives it as the scoreboard defines it. The unit holds no state, so reset in operation
+// does not apply.
 `timescale 1ns / 1ps
 
 module tb_retire #(
@@ -22,7 +24,9 @@ module tb_retire #(
   logic [XLEN-1:0] cap_wb_data;
   logic comp_valid;
   logic comp_tracked;
-  logic comp_wrong;
+  logic comp_wrong;  // the bench's wrong-path bit, from which it derives comp_right
+  // The scoreboard's one decision: a tracked completion whose wrong-path bit is 0.
+  wire comp_right = comp_valid && comp_tracked && !comp_wrong;
   logic [XLEN-1:0] comp_pc;
   logic [31:0] comp_instr;
   logic [4:0] comp_dst;
@@ -53,7 +57,7 @@ module tb_retire #(
       .cap_wb_data      (cap_wb_data),
       .comp_valid       (comp_valid),
       .comp_tracked     (comp_tracked),
-      .comp_wrong       (comp_wrong),
+      .comp_right       (comp_right),
       .comp_pc          (comp_pc),
       .comp_instr       (comp_instr),
       .comp_dst         (comp_dst),
@@ -122,8 +126,7 @@ module tb_retire #(
     want_valid = check_active && comp_valid;
     want_orphan = check_active && write &&
         (!comp_valid || (comp_tracked && (!comp_dst_valid || comp_dst != cap_wb_rd)));
-    want_lost_wb = check_active && comp_valid && comp_tracked && !comp_wrong && comp_dst_valid &&
-        !cap_exec_kill && !write;
+    want_lost_wb = check_active && comp_right && comp_dst_valid && !cap_exec_kill && !write;
     want_pc = tracked ? comp_pc : expected_pc;
     want_instr = tracked ? comp_instr : 32'd0;
     if (reg_write !== write)

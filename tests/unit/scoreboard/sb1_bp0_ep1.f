@@ -1,10 +1,13 @@
+// SB_SIZE, BYPASS and EPOCH_W of the name, with SB_SPARE 0
 rtl/apron_scoreboard.v
 sva/apron_scoreboard_sva.sv
+sva/apron_scoreboard_props_sva.sv
 sva/apron_scoreboard_sat_props_sva.sv
 tests/unit/scoreboard/scoreboard_ref_pkg.sv
 tests/unit/scoreboard/tb_scoreboard.sv
 --top-module tb_scoreboard
 -GXLEN=32
 -GSB_SIZE=1
+-GSB_SPARE=0
 -GBYPASS=0
 -GEPOCH_W=1

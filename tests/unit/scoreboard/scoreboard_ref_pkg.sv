@@ -1,6 +1,7 @@
 // Cycle-accurate reference of the shadow scoreboard, written from the block specification:
-// insert, oldest-first remove, search with the bypass table, wrong-path bits, the untracked mode,
-// and the static target (pc + dec_offset and "offset is 4") stored with each entry at issue.
+// SB_SIZE + SB_SPARE slots, insert, in-order remove, search with the bypass table, wrong-path
+// bits, overrun, the RAW pause, the gap of untracked instructions and the fallback, the tracked
+// right-path completion, and the static target (pc + dec_offset and "offset is 4") at issue.
 `include "apron_defs.vh"
 package scoreboard_ref_pkg;
 
@@ -42,12 +43,16 @@ package scoreboard_ref_pkg;
     logic        wrong;
     logic [63:0] static_target;  // compared modulo 2^XLEN
     logic        offset_is_4;
+    // For the counts only: stored by an overrun issue (beyond SB_SIZE), stored behind a gap.
+    logic        spare;
+    logic        behind;
   } entry_t;
 
   // Every output of the scoreboard for one cycle.
   typedef struct {
     logic   comp_valid;
     logic   comp_tracked;
+    logic   comp_right;
     entry_t comp;
     logic   old_valid;
     entry_t old;
@@ -55,56 +60,126 @@ package scoreboard_ref_pkg;
     logic   raw_flag;
     logic   overrun_flag;
     logic   underrun_flag;
+    logic   raw_paused;
     logic   untracked_mode;
     int     inflight_count;
     // Events for the coverage summary, not outputs.
     logic   comp_is_insert;
     logic   marked_positional;
+    logic   spare_insert;
+    logic   gap_start;
+    logic   gap_join;
+    logic   fallback_start;
+    logic   behind_gap;         // an issue stored while a gap is open
+    logic   gap_comp;           // an untracked completion out of the gap
+    logic   younger_comp;       // a tracked completion of an entry stored behind a gap
+    logic   overrun_untracked;
+    logic   overrun_with_comp;
+    logic   pause_ends;
   } result_t;
 
   class scoreboard_model;
     int     sb_size;
+    int     sb_spare;
     int     bypass;
     int     epoch_w;
-    entry_t stored    [$];  // oldest first
+    entry_t stored     [$];  // oldest first
     int     inflight;
-    logic   untracked;
+    logic   raw_paused;
+    // The gap: untracked instructions in flight between the stored entries older than it
+    // (ahead) and those younger; ahead is zero without a gap.
+    int     gap;
+    int     ahead;
+    logic   fallback;
 
-    function new(int sb_size_value, int bypass_value, int epoch_w_value);
-      sb_size = sb_size_value;
-      bypass  = bypass_value;
-      epoch_w = epoch_w_value;
+    function new(int sb_size_value, int sb_spare_value, int bypass_value, int epoch_w_value);
+      sb_size  = sb_size_value;
+      sb_spare = sb_spare_value;
+      bypass   = bypass_value;
+      epoch_w  = epoch_w_value;
       clear();
     endfunction
 
     function void clear();
       stored.delete();
-      inflight  = 0;
-      untracked = 1'b0;
+      inflight   = 0;
+      raw_paused = 1'b0;
+      gap        = 0;
+      ahead      = 0;
+      fallback   = 1'b0;
     endfunction
 
     function logic [3:0] epoch_mask(logic [3:0] value);
       return value & 4'((1 << epoch_w) - 1);
     endfunction
 
+    // The in-flight count at the end of a cycle: an issue and a completion together leave it
+    // unchanged; it saturates at 255.
+    function int inflight_after(logic issue, logic comp);
+      int count = inflight + int'(issue) - int'(comp);
+      return (count > InflightMax) ? InflightMax : count;
+    endfunction
+
+    // Overrun: an issue that leaves more than SB_SIZE in flight at the end of the cycle.
+    function logic overrun_of(logic issue, logic comp);
+      return issue && (inflight_after(issue, comp) > sb_size);
+    endfunction
+
+    // Stored entries older than the gap, or all of them without a gap: completions take these
+    // first.
+    function int stored_ahead();
+      return (gap != 0) ? ahead : stored.size();
+    endfunction
+
+    function logic untracked_now();
+      return (gap != 0) || fallback;
+    endfunction
+
     // Outputs for the cycle and the state at its end.
     function result_t step(stim_t pins);
       result_t result;
       entry_t  new_entry;
-      logic overrun, insert, underrun, comp_is_insert;
-      int stored_count;
+      logic overrun, insert, underrun, comp, comp_stored, comp_gap, comp_is_insert;
+      logic full_after, saturated_issue, start_gap, join_gap, start_fallback;
+      int stored_count, gap_after, ahead_after, stored_after;
       result = '{default: '0};
-      result.untracked_mode = untracked;
+      result.raw_paused = raw_paused;
+      result.untracked_mode = untracked_now();
       result.inflight_count = inflight;
       if (!pins.active) begin
-        // Held empty in every inactive cycle: nothing is inserted, removed or flagged.
+        // Held empty in every cycle that is not checking-active: nothing inserted, removed or
+        // flagged.
         clear();
         return result;
       end
       stored_count = stored.size();
-      // The issue: stored, or counted only (untracked mode, or an overrun that starts it).
-      overrun = pins.issue && !untracked && (inflight >= sb_size) && !pins.fire;
-      insert = pins.issue && !untracked && !overrun;
+      // The completion applies to the oldest in flight, counting a same-cycle insert: the
+      // stored entries older than the gap, then the gap, then the younger stored entries,
+      // then the fallback's instructions.
+      underrun = pins.fire && (inflight == 0) && !pins.issue;
+      comp = pins.fire && !underrun;
+      comp_stored = comp && (inflight != 0) && ((stored_ahead() > 0) || (gap == 0 && stored_count > 0));
+      comp_gap = comp && !comp_stored && (gap != 0);
+      overrun = overrun_of(pins.issue, comp);
+      // The issue is judged against the scoreboard as the completion leaves it.
+      stored_after = stored_count - int'(comp_stored);
+      gap_after = gap - int'(comp_gap);
+      ahead_after = (gap != 0) ? ahead - int'(comp_stored && ahead > 0) : 0;
+      if (gap_after == 0) ahead_after = 0;
+      full_after = (stored_after == sb_size + sb_spare);
+      saturated_issue = pins.issue && !comp && (inflight == InflightMax);
+      start_gap = 1'b0;
+      join_gap = 1'b0;
+      start_fallback = 1'b0;
+      insert = 1'b0;
+      if (pins.issue && !fallback) begin
+        // At the saturated count an issue is counted neither in flight nor in the gap; it may
+        // still start the fallback.
+        if (!full_after) insert = 1'b1;
+        else if (gap_after == 0) start_gap = !saturated_issue;
+        else if (stored_after == ahead_after) join_gap = !saturated_issue;
+        else start_fallback = 1'b1;
+      end
       new_entry.pc = pins.pc;
       new_entry.instr = pins.instr;
       new_entry.kind = pins.kind;
@@ -112,17 +187,21 @@ package scoreboard_ref_pkg;
       new_entry.dst_valid = pins.rd_used;
       new_entry.static_target = pins.pc + {{43{pins.offset[20]}}, pins.offset};
       new_entry.offset_is_4 = (pins.offset == 21'd4);
+      new_entry.spare = overrun;
+      new_entry.behind = (gap_after != 0);
       // Wrong by epoch, unless the monitor epoch is not yet set (the first issue is right-path).
       new_entry.wrong = pins.mon_epoch_valid &&
           (epoch_mask(pins.decode_epoch) != epoch_mask(pins.mon_epoch));
-      // RAW: every stored entry in flight at the start of the cycle, wrong-path ones included.
-      if (pins.issue && !untracked) begin
+      // RAW: every stored entry in flight at the start of the cycle, spare slots and wrong-path
+      // ones included, unless RAW is paused at the start of the cycle. Only a stored entry
+      // that completes now is the producer completing in the issue cycle.
+      if (pins.issue && !raw_paused) begin
         for (int i = 0; i < stored_count; i++) begin
           logic hits, completing, blocks;
           hits = stored[i].dst_valid &&
               ((pins.rs1_used && pins.rs1 != `APRON_REG_X0 && pins.rs1 == stored[i].dst) ||
                (pins.rs2_used && pins.rs2 != `APRON_REG_X0 && pins.rs2 == stored[i].dst));
-          completing = pins.fire && (i == 0);
+          completing = comp_stored && (i == 0);
           case (bypass)
             0: blocks = 1'b1;
             1: blocks = !completing || (stored[i].kind == `APRON_KIND_LOAD);
@@ -131,14 +210,13 @@ package scoreboard_ref_pkg;
           if (hits && blocks) result.raw_flag = 1'b1;
         end
       end
-      // The completion applies to the oldest in flight, counting a same-cycle insert.
-      underrun = pins.fire && (inflight == 0) && !pins.issue;
       comp_is_insert = 1'b0;
-      if (pins.fire && !underrun) begin
+      if (comp) begin
         result.comp_valid = 1'b1;
-        if (stored_count > 0) begin
+        if (comp_stored) begin
           result.comp_tracked = 1'b1;
           result.comp = stored[0];
+          result.younger_comp = stored[0].behind;
         end else if (insert && inflight == 0) begin
           result.comp_tracked = 1'b1;
           result.comp = new_entry;
@@ -146,23 +224,34 @@ package scoreboard_ref_pkg;
         end else begin
           result.comp_tracked = 1'b0;
           result.comp = '{default: '0};
+          result.gap_comp = comp_gap;
         end
       end
+      // The one tracked right-path decision: stored (or same-cycle insert), not wrong-path.
+      result.comp_right = result.comp_valid && result.comp_tracked && !result.comp.wrong;
       result.comp_is_insert = comp_is_insert;
       result.underrun_flag = underrun;
       result.overrun_flag = overrun;
       result.rp_redirect = result.comp_valid && pins.redirect && !pins.kill &&
           (!result.comp_tracked || !result.comp.wrong);
-      // The oldest in flight: a stored entry, or the same-cycle insert with nothing else.
-      if (stored_count > 0) begin
+      // The oldest in flight: a stored entry (no gap ahead of it), or the same-cycle insert
+      // with nothing else in flight.
+      if (inflight != 0 && ((stored_ahead() > 0) || (gap == 0 && stored_count > 0))) begin
         result.old_valid = 1'b1;
         result.old = stored[0];
       end else if (insert && inflight == 0) begin
         result.old_valid = 1'b1;
         result.old = new_entry;
       end
+      result.spare_insert = insert && overrun;
+      result.gap_start = start_gap;
+      result.gap_join = join_gap;
+      result.fallback_start = start_fallback;
+      result.behind_gap = insert && (gap_after != 0);
+      result.overrun_untracked = overrun && untracked_now();
+      result.overrun_with_comp = overrun && comp;
       // State at the end of the cycle.
-      if (result.comp_valid && stored_count > 0) void'(stored.pop_front());
+      if (comp_stored) void'(stored.pop_front());
       if (insert && !comp_is_insert) begin
         // The positional rule: an issue beside a right-path redirect is behind it.
         if (result.rp_redirect) begin
@@ -177,9 +266,22 @@ package scoreboard_ref_pkg;
           stored[i].wrong = 1'b1;
         end
       end
-      inflight = inflight + int'(pins.issue) - int'(result.comp_valid);
-      if (inflight > InflightMax) inflight = InflightMax;
-      untracked = (untracked || overrun) && (inflight != 0);
+      if (start_gap) begin
+        gap_after   = 1;
+        ahead_after = stored_after;
+      end else if (join_gap) begin
+        gap_after = gap_after + 1;
+      end
+      gap = gap_after;
+      ahead = (gap != 0) ? ahead_after : 0;
+      inflight = inflight_after(pins.issue && !saturated_issue, comp);
+      result.pause_ends = (raw_paused || overrun) && (inflight == 0);
+      raw_paused = (raw_paused || overrun) && (inflight != 0);
+      fallback = (fallback || start_fallback) && (inflight != 0);
+      if (inflight == 0) begin
+        gap   = 0;
+        ahead = 0;
+      end
       return result;
     endfunction
   endclass
@@ -277,12 +379,14 @@ package scoreboard_ref_pkg;
     OUT_COMP_PC,
     OUT_COMP_DST,
     OUT_COMP_WRONG,
+    OUT_COMP_RIGHT,
     OUT_OLD_VALID,
     OUT_OLD_WRONG,
     OUT_RP_REDIRECT,
     OUT_RAW,
     OUT_OVERRUN,
     OUT_UNDERRUN,
+    OUT_RAW_PAUSED,
     OUT_UNTRACKED,
     OUT_INFLIGHT
   } output_e;
@@ -314,7 +418,7 @@ package scoreboard_ref_pkg;
       add(tb_util::idle(1'b0));
     endfunction
 
-    static function void build(int sb_size, int bypass);
+    static function void build(int sb_size, int sb_spare, int bypass);
       stim_t pins;
       steps.delete();
       checks.delete();
@@ -351,31 +455,48 @@ package scoreboard_ref_pkg;
       add(tb_util::idle());
       expect_out(OUT_INFLIGHT, 64'(sb_size), "still full");
       expect_out(OUT_UNTRACKED, 0, "not untracked");
-      // Issue into the full scoreboard: overrun, then untracked until drained.
+      // Issue into the full scoreboard: an overrun on every issue beyond SB_SIZE. With spare
+      // slots the overrunning issues are stored (RAW paused, not untracked); the issue that
+      // finds all SB_SIZE + SB_SPARE slots stored starts the untracked mode.
+      for (int k = 0; k < sb_spare; k++) begin
+        pins = tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 6, 0, -1);
+        add(pins);
+        expect_out(OUT_OVERRUN, 1, "overrun into a spare slot");
+        expect_out(OUT_RAW_PAUSED, 64'(k > 0), "RAW pause starts after the first overrun");
+        add(tb_util::idle());
+        expect_out(OUT_RAW_PAUSED, 1, "raw_paused after an overrun");
+        expect_out(OUT_UNTRACKED, 0, "a spare slot is not the untracked mode");
+        expect_out(OUT_INFLIGHT, 64'(sb_size + k + 1), "inflight after a spare-slot overrun");
+      end
       add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 6, 0, -1));
-      expect_out(OUT_OVERRUN, 1, "overrun_flag");
+      expect_out(OUT_OVERRUN, 1, "overrun that finds every slot full");
       add(tb_util::idle());
-      expect_out(OUT_UNTRACKED, 1, "untracked_mode after overrun");
-      expect_out(OUT_INFLIGHT, 64'(sb_size + 1), "inflight after overrun");
-      // RAW is paused: x6 is the overrun issue's destination (untracked, never stored); the
-      // stored stores have no destination, so a RAW here could only come from a broken pause.
+      expect_out(OUT_UNTRACKED, 1, "untracked_mode after exhaustion");
+      expect_out(OUT_RAW_PAUSED, 1, "raw_paused in the untracked mode");
+      expect_out(OUT_INFLIGHT, 64'(sb_size + sb_spare + 1), "inflight after exhaustion");
+      // RAW is paused: x6 is the destination of untracked or spare entries, and the stores
+      // have none, so a RAW here could only come from a broken pause. The issue still
+      // overruns: every issue that leaves more than SB_SIZE in flight.
       add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 7, 6, 6));
-      expect_out(OUT_RAW, 0, "no RAW while untracked");
-      expect_out(OUT_OVERRUN, 0, "no second overrun");
-      // Drain: stored entries first, then untracked completions.
-      for (int k = 0; k < sb_size; k++) begin
+      expect_out(OUT_RAW, 0, "no RAW while paused");
+      expect_out(OUT_OVERRUN, 1, "overrun again in the untracked mode");
+      // Drain: stored entries first (spare slots included, tracked), then untracked ones.
+      for (int k = 0; k < sb_size + sb_spare; k++) begin
         add(tb_util::complete_of(tb_util::idle()));
         expect_out(OUT_COMP_TRACKED, 1, "stored completion first");
+        expect_out(OUT_COMP_RIGHT, 1, "stored right-path completion comp_right");
       end
       add(tb_util::complete_of(tb_util::idle(), 1'b0, 1'b1));
       expect_out(OUT_COMP_VALID, 1, "untracked completion comp_valid");
       expect_out(OUT_COMP_TRACKED, 0, "untracked completion comp_tracked");
+      expect_out(OUT_COMP_RIGHT, 0, "untracked completion is not comp_right");
       expect_out(OUT_RP_REDIRECT, 1, "untracked completion redirect is followed");
       expect_out(OUT_OLD_VALID, 0, "old_valid with only untracked in flight");
       add(tb_util::complete_of(tb_util::idle()));
       expect_out(OUT_COMP_TRACKED, 0, "last untracked completion");
       add(tb_util::idle());
       expect_out(OUT_UNTRACKED, 0, "untracked mode ends at zero");
+      expect_out(OUT_RAW_PAUSED, 0, "RAW pause ends at zero");
       expect_out(OUT_INFLIGHT, 0, "drained");
       // RAW paused also against stored producers: fill with real destinations, overrun, read.
       flush();
@@ -386,6 +507,91 @@ package scoreboard_ref_pkg;
       expect_out(OUT_RAW, 1, "the overrun issue itself is still searched");
       add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 21, 10, 10));
       expect_out(OUT_RAW, 0, "RAW paused against a stored producer");
+      expect_out(OUT_OVERRUN, 1, "second overrun");
+      // With SB_SIZE + 1 or more in flight, an issue with a completion still leaves more than
+      // SB_SIZE in flight: an overrun, and (with a slot freed first) stored.
+      add(tb_util::complete_of(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 22, 20, -1)));
+      expect_out(OUT_OVERRUN, 1, "issue and completion above SB_SIZE");
+      expect_out(OUT_RAW, 0, "still paused");
+      // Drain to zero: the pause ends, and RAW is searched again.
+      for (int k = 0; k < sb_size + 2; k++) add(tb_util::complete_of(tb_util::idle()));
+      add(tb_util::idle());
+      expect_out(OUT_INFLIGHT, 0, "drained after the pause");
+      expect_out(OUT_RAW_PAUSED, 0, "pause over");
+      add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 9, 1, 2));
+      add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 4, 9, -1));
+      expect_out(OUT_RAW, 1, "RAW searched again after the pause");
+      // A spare-slot entry completes tracked with its own pc and destination, and a
+      // right-path redirect marks spare-slot entries wrong-path like any other.
+      flush();
+      if (sb_spare > 0) begin
+        for (int k = 0; k < sb_size; k++)
+        add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_BRANCH, 0, 1, 2));
+        pins = tb_util::issue_of(tb_util::idle(), `APRON_KIND_LOAD, 13, 1, -1);
+        add(pins);
+        expect_out(OUT_OVERRUN, 1, "overrun into the first spare slot");
+        for (int k = 0; k < sb_size; k++) add(tb_util::complete_of(tb_util::idle()));
+        add(tb_util::complete_of(tb_util::idle()));
+        expect_out(OUT_COMP_TRACKED, 1, "spare-slot entry completes tracked");
+        expect_out(OUT_COMP_PC, pins.pc, "spare-slot entry comp_pc");
+        expect_out(OUT_COMP_DST, 13, "spare-slot entry comp_dst");
+        expect_out(OUT_COMP_RIGHT, 1, "spare-slot entry comp_right");
+        flush();
+        for (int k = 0; k < sb_size; k++)
+        add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_BRANCH, 0, 1, 2));
+        add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 14, 1, -1));
+        add(tb_util::complete_of(tb_util::idle(), 1'b0, 1'b1));
+        expect_out(OUT_RP_REDIRECT, 1, "redirect with a spare-slot entry held");
+        for (int k = 1; k < sb_size; k++) add(tb_util::complete_of(tb_util::idle(), 1'b1));
+        add(tb_util::complete_of(tb_util::idle()));
+        expect_out(OUT_COMP_TRACKED, 1, "marked spare-slot entry tracked");
+        expect_out(OUT_COMP_WRONG, 1, "spare-slot entry marked wrong-path");
+        expect_out(OUT_COMP_RIGHT, 0, "marked spare-slot entry not comp_right");
+        flush();
+      end
+      // The gap and the fallback: fill every slot, two issues form a gap, an issue with a
+      // completion takes the freed slot behind the gap, the next issue with the slots full
+      // would start a second gap and starts the fallback, in which an issue finding a free slot
+      // is not stored. Completions: the stored entries older than the gap, the gap (untracked,
+      // nothing oldest), the entry behind it (tracked, its own pc), the fallback's (untracked).
+      flush();
+      for (int k = 0; k < sb_size + sb_spare; k++)
+      add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 1 + k % 7, -1, -1));
+      add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 9, -1, -1));
+      expect_out(OUT_OVERRUN, 1, "the issue that starts the gap overruns");
+      add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 9, -1, -1));
+      add(tb_util::idle());
+      expect_out(OUT_UNTRACKED, 1, "a gap open");
+      expect_out(OUT_RAW_PAUSED, 1, "RAW paused with a gap open");
+      expect_out(OUT_INFLIGHT, 64'(sb_size + sb_spare + 2), "slots and gap in flight");
+      pins = tb_util::complete_of(tb_util::issue_of(tb_util::idle(), `APRON_KIND_LOAD, 11, -1, -1));
+      add(pins);
+      expect_out(OUT_COMP_TRACKED, 1, "the oldest stored entry completes before the gap");
+      expect_out(OUT_OVERRUN, 1, "an issue with a completion above SB_SIZE overruns");
+      add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 12, -1, -1));
+      expect_out(OUT_OVERRUN, 1, "the issue that starts the fallback overruns");
+      for (int k = 1; k < sb_size + sb_spare; k++) begin
+        add(tb_util::complete_of(tb_util::idle()));
+        expect_out(OUT_COMP_TRACKED, 1, "stored entries older than the gap complete first");
+      end
+      add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 13, -1, -1));
+      for (int k = 0; k < 2; k++) begin
+        add(tb_util::complete_of(tb_util::idle()));
+        expect_out(OUT_COMP_TRACKED, 0, "the gap completes untracked");
+        expect_out(OUT_OLD_VALID, 0, "nothing stored is oldest with the gap at the head");
+      end
+      add(tb_util::complete_of(tb_util::idle()));
+      expect_out(OUT_COMP_TRACKED, 1, "the entry behind the gap completes tracked");
+      expect_out(OUT_COMP_PC, pins.pc, "the entry behind the gap keeps its pc");
+      expect_out(OUT_COMP_DST, 11, "the entry behind the gap keeps its destination");
+      for (int k = 0; k < 2; k++) begin
+        add(tb_util::complete_of(tb_util::idle()));
+        expect_out(OUT_COMP_TRACKED, 0, "the fallback's instructions complete untracked");
+      end
+      add(tb_util::idle());
+      expect_out(OUT_INFLIGHT, 0, "drained after the fallback");
+      expect_out(OUT_UNTRACKED, 0, "the fallback ends at zero");
+      expect_out(OUT_RAW_PAUSED, 0, "the RAW pause ends at zero");
       // x0: a source x0 never matches, even beside an x0-destination entry.
       flush();
       add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 0, 1, -1));
@@ -506,7 +712,17 @@ package scoreboard_ref_pkg;
       add(tb_util::idle(), 1'b1);
       add(tb_util::idle());
       expect_out(OUT_INFLIGHT, 0, "reset clears the count");
+      expect_out(OUT_RAW_PAUSED, 0, "reset clears the RAW pause");
       expect_out(OUT_UNTRACKED, 0, "reset clears the untracked mode");
+      // An inactive cycle (OFF, WAIT_EMPTY) with spare slots in use clears the pause too.
+      for (int k = 0; k <= sb_size; k++)
+      add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 3, -1, -1));
+      add(tb_util::idle());
+      expect_out(OUT_RAW_PAUSED, 1, "paused before an inactive cycle");
+      flush();
+      add(tb_util::idle());
+      expect_out(OUT_RAW_PAUSED, 0, "an inactive cycle clears the RAW pause");
+      expect_out(OUT_INFLIGHT, 0, "an inactive cycle clears the count");
     endfunction
   endclass
 

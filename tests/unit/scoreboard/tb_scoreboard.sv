@@ -1,10 +1,12 @@
 // Unit test of apron_scoreboard against the cycle-accurate reference: directed cases of the
-// specification's corner rules, then random legal and illegal issue/complete streams.
+// specification's corner rules, then random legal and illegal issue/complete streams and
+// overfills through the spare slots into the gap and the fallback.
 `include "apron_defs.vh"
 module tb_scoreboard #(
     parameter int XLEN    = 32,
-    parameter int SB_SIZE = 2,
-    parameter int BYPASS  = 0,
+    parameter int SB_SIZE  = 2,
+    parameter int SB_SPARE = 2,
+    parameter int BYPASS   = 0,
     parameter int EPOCH_W = 1
 );
   import scoreboard_ref_pkg::*;
@@ -40,6 +42,7 @@ module tb_scoreboard #(
   logic [                  4:0] comp_dst;
   logic                         comp_dst_valid;
   logic                         comp_wrong;
+  logic                         comp_right;
   logic [             XLEN-1:0] comp_static_target;
   logic                         comp_offset_is_4;
   logic                         old_valid;
@@ -50,14 +53,16 @@ module tb_scoreboard #(
   logic                         raw_flag;
   logic                         overrun_flag;
   logic                         underrun_flag;
+  logic                         raw_paused;
   logic                         untracked_mode;
   logic [`APRON_INFLIGHT_W-1:0] inflight_count;
 
   apron_scoreboard #(
-      .XLEN   (XLEN),
-      .SB_SIZE(SB_SIZE),
-      .BYPASS (BYPASS),
-      .EPOCH_W(EPOCH_W)
+      .XLEN    (XLEN),
+      .SB_SIZE (SB_SIZE),
+      .SB_SPARE(SB_SPARE),
+      .BYPASS  (BYPASS),
+      .EPOCH_W (EPOCH_W)
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -88,6 +93,7 @@ module tb_scoreboard #(
       .comp_dst          (comp_dst),
       .comp_dst_valid    (comp_dst_valid),
       .comp_wrong        (comp_wrong),
+      .comp_right        (comp_right),
       .comp_static_target(comp_static_target),
       .comp_offset_is_4  (comp_offset_is_4),
       .old_valid         (old_valid),
@@ -98,6 +104,7 @@ module tb_scoreboard #(
       .raw_flag          (raw_flag),
       .overrun_flag      (overrun_flag),
       .underrun_flag     (underrun_flag),
+      .raw_paused        (raw_paused),
       .untracked_mode    (untracked_mode),
       .inflight_count    (inflight_count)
   );
@@ -117,11 +124,14 @@ module tb_scoreboard #(
   // Coverage of the rules the random streams must reach.
   int unsigned count_raw, count_overrun, count_underrun, count_untracked_comp, count_rp_redirect;
   int unsigned count_insert_comp, count_positional, count_wrong_comp, count_full_issue_comp;
+  int unsigned count_spare_insert, count_spare_comp, count_spare_wrong, count_gap_start;
+  int unsigned count_gap_join, count_fallback, count_behind_gap, count_gap_comp, count_younger_comp;
+  int unsigned count_overrun_untracked, count_overrun_with_comp, count_pause_end;
 
   function automatic void compare(string signal_name, logic [63:0] expected_value,
                                   logic [63:0] got_value);
     tb_util::check(cycle, signal_name, expected_value, got_value, current_pins, model.inflight,
-                   model.stored.size(), model.untracked);
+                   model.stored.size(), model.untracked_now());
   endfunction
 
   function automatic logic [63:0] xlen_bits(logic [63:0] value);
@@ -129,10 +139,12 @@ module tb_scoreboard #(
   endfunction
 
   function automatic void check_outputs(result_t want);
+    compare("raw_paused", 64'(want.raw_paused), 64'(raw_paused));
     compare("untracked_mode", 64'(want.untracked_mode), 64'(untracked_mode));
     compare("inflight_count", 64'(want.inflight_count), 64'(inflight_count));
     compare("comp_valid", 64'(want.comp_valid), 64'(comp_valid));
     compare("comp_tracked", 64'(want.comp_tracked), 64'(comp_tracked));
+    compare("comp_right", 64'(want.comp_right), 64'(comp_right));
     compare("rp_redirect", 64'(want.rp_redirect), 64'(rp_redirect));
     compare("raw_flag", 64'(want.raw_flag), 64'(raw_flag));
     compare("overrun_flag", 64'(want.overrun_flag), 64'(overrun_flag));
@@ -168,12 +180,14 @@ module tb_scoreboard #(
       OUT_COMP_PC: return 64'(comp_pc);
       OUT_COMP_DST: return 64'(comp_dst);
       OUT_COMP_WRONG: return 64'(comp_wrong);
+      OUT_COMP_RIGHT: return 64'(comp_right);
       OUT_OLD_VALID: return 64'(old_valid);
       OUT_OLD_WRONG: return 64'(old_wrong);
       OUT_RP_REDIRECT: return 64'(rp_redirect);
       OUT_RAW: return 64'(raw_flag);
       OUT_OVERRUN: return 64'(overrun_flag);
       OUT_UNDERRUN: return 64'(underrun_flag);
+      OUT_RAW_PAUSED: return 64'(raw_paused);
       OUT_UNTRACKED: return 64'(untracked_mode);
       default: return 64'(inflight_count);
     endcase
@@ -227,6 +241,18 @@ module tb_scoreboard #(
       if (expected.comp_is_insert) count_insert_comp++;
       if (expected.marked_positional) count_positional++;
       if (expected.comp_tracked && expected.comp.wrong) count_wrong_comp++;
+      if (expected.spare_insert) count_spare_insert++;
+      if (expected.comp_tracked && expected.comp.spare) count_spare_comp++;
+      if (expected.comp_tracked && expected.comp.spare && expected.comp.wrong) count_spare_wrong++;
+      if (expected.gap_start) count_gap_start++;
+      if (expected.gap_join) count_gap_join++;
+      if (expected.fallback_start) count_fallback++;
+      if (expected.behind_gap) count_behind_gap++;
+      if (expected.gap_comp) count_gap_comp++;
+      if (expected.younger_comp) count_younger_comp++;
+      if (expected.overrun_untracked) count_overrun_untracked++;
+      if (expected.overrun_with_comp) count_overrun_with_comp++;
+      if (expected.pause_ends) count_pause_end++;
       // The epoch rule: cleared when inactive, adopted at the first issue, +1 per redirect.
       if (!pins.active) epoch_valid = 1'b0;
       else if (!epoch_valid) begin
@@ -241,7 +267,7 @@ module tb_scoreboard #(
 
   task automatic run_directed();
     int check_index = 0;
-    directed_program::build(SB_SIZE, BYPASS);
+    directed_program::build(SB_SIZE, SB_SPARE, BYPASS);
     foreach (directed_program::steps[i]) begin
       cycle_apply(directed_program::steps[i]);
       // The hand-worked expectations of this step, on top of the reference's.
@@ -298,6 +324,53 @@ module tb_scoreboard #(
     end
   endtask
 
+  // Overfills: issue past SB_SIZE into the spare slots and often past them into a gap, churn
+  // near full (completions free slots that later issues take behind the gap, the gap grows
+  // and shrinks, a second gap falls back), then drain to zero so the RAW pause, the gap and the
+  // fallback end; RAW-prone sources, redirects and kills throughout.
+  function automatic stim_t overfill_issue(stim_t base);
+    return tb_util::issue_of(
+        base,
+        tb_util::chance(
+            30
+        ) ? `APRON_KIND_LOAD : `APRON_KIND_OTHER,
+        int'(tb_util::rng_next() % 5),
+        int'(tb_util::rng_next() % 5),
+        -1,
+        tb_util::chance(
+            10) ? 4'd1 : 4'd0
+    );
+  endfunction
+
+  task automatic run_overfill(int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      int depth, churn;
+      stim_t pins;
+      depth = SB_SIZE + int'(tb_util::rng_next() % (SB_SPARE + 5));
+      while (model.inflight < depth) begin
+        pins = overfill_issue(tb_util::idle());
+        if (tb_util::chance(15))
+          pins = tb_util::complete_of(pins, tb_util::chance(20), tb_util::chance(20));
+        cycle_apply(pins);
+      end
+      churn = int'(tb_util::rng_next() % 24);
+      for (int k = 0; k < churn && model.inflight > 0; k++) begin
+        pins = tb_util::idle();
+        if (tb_util::chance(60)) pins = overfill_issue(pins);
+        if (tb_util::chance(50))
+          pins = tb_util::complete_of(pins, tb_util::chance(20), tb_util::chance(15));
+        cycle_apply(pins);
+      end
+      while (model.inflight > 0) begin
+        pins = tb_util::complete_of(tb_util::idle(), tb_util::chance(20), tb_util::chance(15));
+        if (tb_util::chance(15)) pins = overfill_issue(pins);
+        cycle_apply(pins);
+      end
+      // An empty cycle between overfills, sometimes an inactive one.
+      cycle_apply(tb_util::idle(!tb_util::chance(10)));
+    end
+  endtask
+
   initial begin
     #(WatchdogCycles * 10);
     $fatal(1, "watchdog: the test did not finish by cycle %0d", cycle);
@@ -306,10 +379,10 @@ module tb_scoreboard #(
   initial begin
     static int seeds[4] = '{32'hace1_0001, 32'h1357_9bdf, 32'h2468_ace0, 32'h0c0f_fee0};
     stim_t reset_pins;
-    model = new(SB_SIZE, BYPASS, EPOCH_W);
+    model = new(SB_SIZE, SB_SPARE, BYPASS, EPOCH_W);
     tb_util::rng_state = seeds[0];
-    $display("tb_scoreboard: XLEN=%0d SB_SIZE=%0d BYPASS=%0d EPOCH_W=%0d", XLEN, SB_SIZE, BYPASS,
-             EPOCH_W);
+    $display("tb_scoreboard: XLEN=%0d SB_SIZE=%0d SB_SPARE=%0d BYPASS=%0d EPOCH_W=%0d", XLEN,
+             SB_SIZE, SB_SPARE, BYPASS, EPOCH_W);
     run_directed();
     reset_pins = tb_util::idle(1'b0);
     reset_pins.reset = 1'b1;
@@ -320,14 +393,28 @@ module tb_scoreboard #(
       run_random(10000, 60, 60, 40);  // overruns and underruns
       run_random(10000, 100, 80, 30);  // full most of the time
       run_random(10000, 100, 30, 70);  // mostly empty: same-cycle completions
+      run_overfill(150);  // spare slots, the gap, the fallback, the end of the RAW pause
     end
     $display(
         "tb_scoreboard: raw %0d, overrun %0d, underrun %0d, untracked completions %0d, rp_redirect %0d, same-cycle completions %0d, positional marks %0d, wrong completions %0d, full issue+complete %0d",
         count_raw, count_overrun, count_underrun, count_untracked_comp, count_rp_redirect,
         count_insert_comp, count_positional, count_wrong_comp, count_full_issue_comp);
+    $display(
+        "tb_scoreboard: spare-slot inserts %0d, spare-slot completions %0d (wrong-path %0d), overruns while untracked %0d, overruns with a completion %0d, RAW pause ends %0d",
+        count_spare_insert, count_spare_comp, count_spare_wrong, count_overrun_untracked,
+        count_overrun_with_comp, count_pause_end);
+    $display(
+        "tb_scoreboard: gaps started %0d, joined %0d, fallbacks %0d, stored behind a gap %0d, gap completions %0d, completions behind a gap %0d",
+        count_gap_start, count_gap_join, count_fallback, count_behind_gap, count_gap_comp,
+        count_younger_comp);
     if (count_raw < 50 || count_overrun < 50 || count_underrun < 50 || count_untracked_comp < 50 ||
         count_rp_redirect < 100 || count_insert_comp < 50 || count_positional < 50 ||
-        count_wrong_comp < 100 || count_full_issue_comp < 50)
+        count_wrong_comp < 100 || count_full_issue_comp < 50 || count_gap_start < 50 ||
+        count_gap_join < 50 || count_fallback < 20 || count_behind_gap < 50 ||
+        count_gap_comp < 100 || count_younger_comp < 50 ||
+        count_overrun_untracked < 50 || count_overrun_with_comp < 50 || count_pause_end < 100 ||
+        (SB_SPARE > 0 && (count_spare_insert < 100 || count_spare_comp < 100 ||
+                          count_spare_wrong < 10)))
       $fatal(1, "coverage: a rule was reached too rarely (see the counts above)");
     $display("TEST PASSED");
     $finish;

@@ -3,7 +3,9 @@
 // inputs. A cycle-accurate reference of the record rules, the FIFO and the output register,
 // written from the block specification, predicts every packer output and every stream beat; the
 // spec's stream targets are measured. With EXT_TIMEBASE 1 the absolute times are the shared time
-// ts_value, which steps by one a cycle through resets.
+// ts_value, which steps by one a cycle through resets. The packer's check_active is the
+// tracing-active cycle: in FROZEN the checking path goes on offering events and classes, and the
+// trace takes none of them.
 `include "apron_defs.vh"
 
 module tb_trace_path #(
@@ -21,9 +23,10 @@ module tb_trace_path #(
   localparam longint unsigned WatchdogCycles = 4_000_000;
   localparam longint unsigned CountMax = 64'h0000_0000_FFFF_FFFF;
   // The parameter word of the specification's table, for this configuration (SB_SIZE 2,
-  // BYPASS 0, REDIRECT_LAT 1, NREGS 32).
+  // SB_SPARE 2, BYPASS 0, REDIRECT_LAT 1, NREGS 32).
   localparam logic [31:0] ParamWord = {
-    11'd0,
+    7'd0,
+    4'd2,
     (EXT_TIMEBASE != 0),
     6'(FIFO_DEPTH),
     (TDATA_WIDTH == 256),
@@ -285,6 +288,10 @@ module tb_trace_path #(
   int unsigned sessions = 0;
   int unsigned tlast_beats = 0;
   int unsigned bad_inactive_events = 0;
+  int unsigned frozen_events = 0;  // events and classes offered by the checking path in FROZEN
+  bit frozen_window = 1'b0;  // counting the writes after a freeze
+  int unsigned frozen_writes = 0;
+  logic [3:0] frozen_write_type = '0;
   int unsigned write_through_loads = 0;
   int unsigned full_write_reads = 0;
 
@@ -669,6 +676,10 @@ module tb_trace_path #(
     ref_evaluate();
     #2;
     if (ref_defined && stim_rst_n) ref_check();
+    if (frozen_window && fifo_wr_en) begin
+      frozen_writes++;
+      frozen_write_type = fifo_wr_data[3:0];
+    end
     ref_advance();
   endtask
 
@@ -764,8 +775,24 @@ module tb_trace_path #(
     sessions++;
   endtask
 
+  // FROZEN: the checking path goes on (retires, kills, violations), tracing-active is low.
+  function automatic capture_event_t frozen_event();
+    capture_event_t event_value = random_event(700, 200, 400);
+    event_value.active = 1'b0;
+    return event_value;
+  endfunction
+
+  task automatic frozen_cycles(int unsigned cycles);
+    repeat (cycles) begin
+      stim_ev = frozen_event();
+      if (stim_ev.ev_valid || (stim_ev.cls != 0)) frozen_events++;
+      step();
+    end
+  endtask
+
   task automatic end_session(bit freeze);
-    stim_ev = quiet_event(1'b0);
+    // The end cycle of a freeze is FROZEN: its checking-path events are not traced either.
+    stim_ev = freeze ? frozen_event() : quiet_event(1'b0);
     stim_ev.session_end = 1'b1;
     stim_ev.end_freeze = freeze;
     step();
@@ -1229,6 +1256,56 @@ module tb_trace_path #(
   endtask
 
   // Reset in operation with records in the FIFO, a stalled beat and drops pending.
+  // After the freeze the checking path keeps raising events for a long while: exactly the END
+  // (reason freeze) is written, then nothing until disable; the next session starts as usual.
+  task automatic directed_frozen_checking();
+    do_reset(1);
+    stim_tready = 1'b1;
+    quiet_cycles(2, 1'b0);
+    arm_session(1'b0);
+    retire_cycles(6);
+    end_session(1'b1);
+    frozen_window = 1'b1;
+    frozen_writes = 0;
+    frozen_cycles(300);
+    frozen_window = 1'b0;
+    if ((frozen_writes != 1) || (frozen_write_type != `APRON_REC_END))
+      $fatal(
+          1,
+          "cycle %0d: %0d writes after a freeze (last type %0d), expected the END alone",
+          ref_cycle - 1,
+          frozen_writes,
+          frozen_write_type
+      );
+    // Disable out of FROZEN writes nothing; re-enable arms a new session.
+    quiet_cycles(3, 1'b0);
+    arm_session(1'b1);
+    retire_cycles(4);
+    end_session(1'b0);
+    drain(100);
+    // The same with the FIFO full at the freeze: a drop marker waits, then the END.
+    stim_tready = 1'b0;
+    arm_session(1'b0);
+    retire_cycles(Capacity + 3);
+    end_session(1'b1);
+    frozen_window = 1'b1;
+    frozen_writes = 0;
+    frozen_cycles(40);
+    stim_tready = 1'b1;
+    frozen_cycles(100);
+    frozen_window = 1'b0;
+    if ((frozen_writes != 2) || (frozen_write_type != `APRON_REC_END))
+      $fatal(
+          1,
+          "cycle %0d: %0d writes after a freeze with drops (last type %0d), expected marker, END",
+          ref_cycle - 1,
+          frozen_writes,
+          frozen_write_type
+      );
+    quiet_cycles(2, 1'b0);
+    drain(100);
+  endtask
+
   task automatic directed_reset_mid_session();
     do_reset(1);
     stim_tready = 1'b1;
@@ -1259,7 +1336,8 @@ module tb_trace_path #(
   typedef enum int {
     SessOff,
     SessWait,
-    SessArmed
+    SessArmed,
+    SessFrozen
   } session_state_e;
 
   task automatic random_phase(int unsigned cycles, bit allow_long_stall);
@@ -1343,6 +1421,14 @@ module tb_trace_path #(
             step();
           end
         end
+        SessFrozen: begin
+          frozen_cycles(1);
+          if (state_left != 0) state_left--;
+          else begin
+            state = SessOff;
+            state_left = rand32() % 20;
+          end
+        end
         default: begin
           if (!long_stall_done && chance(2)) begin
             stall_left = int'(DeltaMax) + rand32() % 3000;
@@ -1354,9 +1440,16 @@ module tb_trace_path #(
             stim_ev = quiet_event(1'b1);
             step();
           end else if (state_left == 0) begin
-            end_session(chance(300));
-            state = SessOff;
-            state_left = rand32() % 20;
+            if (chance(300)) begin
+              // The freeze: the checking path goes on in FROZEN until disable.
+              end_session(1'b1);
+              state = SessFrozen;
+              state_left = rand32() % 300;
+            end else begin
+              end_session(1'b0);
+              state = SessOff;
+              state_left = rand32() % 20;
+            end
           end else begin
             state_left--;
             stim_ev = random_event(event_rate, kill_rate, viol_rate);
@@ -1388,6 +1481,7 @@ module tb_trace_path #(
     directed_packets();
     directed_kinds();
     directed_reset_mid_session();
+    directed_frozen_checking();
     foreach (seeds[i]) begin
       rng_state = seeds[i];
       do_reset(2);
@@ -1414,13 +1508,13 @@ module tb_trace_path #(
     $display("  END waited %0d, EXTENSION dropped %0d, tlast beats %0d, sessions %0d, resets %0d",
              end_waits, extensions_dropped, tlast_beats, sessions, resets_in_operation);
     $display(
-        "  write-through loads %0d, write+read at level FIFO_DEPTH %0d, bad inactive events %0d",
-        write_through_loads, full_write_reads, bad_inactive_events);
+        "  write-through loads %0d, write+read at level FIFO_DEPTH %0d, bad inactive events %0d, events in FROZEN %0d",
+        write_through_loads, full_write_reads, bad_inactive_events, frozen_events);
     for (int rec_type = 1; rec_type <= 7; rec_type++)
     if (count_type[rec_type] == 0) $fatal(1, "coverage: no record of type %0d seen", rec_type);
     if ((markers_displacing == 0) || (markers_plain == 0) || (end_waits == 0) ||
         (extensions_dropped == 0) || (write_through_loads == 0) || (full_write_reads == 0) ||
-        (bad_inactive_events == 0))
+        (bad_inactive_events == 0) || (frozen_events < 1000))
       $fatal(1, "coverage: a trace path case was not reached");
     $display("TEST PASSED");
     $finish;
