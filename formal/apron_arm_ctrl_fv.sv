@@ -1,7 +1,9 @@
 // Formal harness of apron_arm_ctrl (doc/spec.rst, "Arming"): every input free (MODE and reset
-// too), and immediate assertions for sby: a cycle is active only when ARMED or in the arming
-// cycle, FROZEN is left only by disable, exactly one session end per session, and the freeze
-// point. Only the unit's ports are observed, except by the lemmas of the freeze proof.
+// too), and immediate assertions for sby: a cycle is checking-active exactly when ARMED, FROZEN
+// or the arming cycle, and tracing-active exactly when ARMED or the arming cycle (FROZEN checks
+// on), FROZEN is left only by disable, exactly one session end per session, and the freeze
+// point counted in tracing-active cycles. Only the unit's ports are observed, except by the
+// lemmas of the freeze proof (sva/apron_arm_ctrl_props_sva.sv is the concurrent twin).
 `include "apron_defs.vh"
 
 module apron_arm_ctrl_fv (
@@ -17,6 +19,7 @@ module apron_arm_ctrl_fv (
 
   wire [`APRON_STATE_W-1:0] arm_state;
   wire                      check_active;
+  wire                      trace_active;
   wire                      arm_start;
   wire                      session_end;
   wire                      end_is_freeze;
@@ -33,6 +36,7 @@ module apron_arm_ctrl_fv (
       .freeze_trigger (freeze_trigger),
       .arm_state      (arm_state),
       .check_active   (check_active),
+      .trace_active   (trace_active),
       .arm_start      (arm_start),
       .session_end    (session_end),
       .end_is_freeze  (end_is_freeze),
@@ -53,19 +57,19 @@ module apron_arm_ctrl_fv (
   wire f_arming = f_wait && ctrl_enable && cap_pipe_empty && trace_start_ok;
 
   // ------------------------------------------------------------------ shadow model
-  // A session runs from its arming cycle to its last active cycle; it is open from then until
-  // its end cycle. Sessions started and ends seen, modulo 4.
+  // A session runs from its arming cycle to its last tracing-active cycle; it is open from then
+  // until its end cycle. Sessions started and ends seen, modulo 4.
   reg f_open;
   reg [1:0] f_sessions;
   reg [1:0] f_ends;
   // The freeze count, as the specification counts it: a trigger starts it with POST_COUNT
-  // active cycles left after the trigger cycle; each later active cycle uses one; the session's
-  // end (inactive cycle or disable) stops it.
+  // tracing-active cycles left after the trigger cycle; each later one uses one; the session's
+  // end (a cycle that is not tracing-active, or disable) stops it.
   reg f_count_running;
   reg [15:0] f_cycles_left;
 
-  wire f_trigger = check_active && mode_freeze_en && freeze_trigger && !f_count_running;
-  wire        f_last_by_freeze = check_active &&
+  wire f_trigger = trace_active && mode_freeze_en && freeze_trigger && !f_count_running;
+  wire        f_last_by_freeze = trace_active &&
       ((f_trigger && mode_post_count == 16'd0) || (f_count_running && f_cycles_left == 16'd1));
 
   always @(posedge clk) begin
@@ -74,12 +78,12 @@ module apron_arm_ctrl_fv (
       f_sessions <= 2'd0;
       f_ends     <= 2'd0;
     end else begin
-      if (check_active) f_open <= 1'b1;
+      if (trace_active) f_open <= 1'b1;
       else if (session_end) f_open <= 1'b0;
       f_sessions <= f_sessions + {1'b0, arm_start};
       f_ends     <= f_ends + {1'b0, session_end};
     end
-    if (!rst_n || !check_active || !ctrl_enable || f_last_by_freeze) begin
+    if (!rst_n || !trace_active || !ctrl_enable || f_last_by_freeze) begin
       f_count_running <= 1'b0;
       f_cycles_left   <= 16'd0;
     end else if (f_trigger) begin
@@ -93,14 +97,17 @@ module apron_arm_ctrl_fv (
   // ------------------------------------------------------------------ properties
   always @(*) begin
     if (f_past_valid && rst_n) begin
-      // Active exactly in ARMED and in the arming cycle; arm_start exactly in the arming cycle.
-      a_active_exact : assert (check_active == (f_armed || f_arming));
+      // Checking-active in ARMED, FROZEN and the arming cycle; tracing-active in ARMED and the
+      // arming cycle; arm_start exactly in the arming cycle.
+      a_active_exact : assert (check_active == (f_armed || f_frozen || f_arming));
+      a_trace_active_exact : assert (trace_active == (f_armed || f_arming));
       a_arm_start_exact : assert (arm_start == f_arming);
-      // One end per session: an end only for an open session, in its first inactive cycle.
-      a_end_only_when_open : assert (!session_end || (f_open && !check_active));
-      a_end_when_inactive : assert (!(f_open && !check_active) || session_end);
+      // One end per session: an end only for an open session, in its first cycle that is not
+      // tracing-active.
+      a_end_only_when_open : assert (!session_end || (f_open && !trace_active));
+      a_end_when_inactive : assert (!(f_open && !trace_active) || session_end);
       a_ends_match_sessions : assert (f_sessions - f_ends == {1'b0, f_open});
-      a_session_starts_armed : assert (!(check_active && !f_open) || arm_start);
+      a_session_starts_armed : assert (!(trace_active && !f_open) || arm_start);
       // The end reason: freeze exactly when the end cycle is FROZEN.
       a_end_reason : assert (!session_end || end_is_freeze == f_frozen);
       a_frozen_event : assert (frozen_event == (session_end && f_frozen));
@@ -117,7 +124,7 @@ module apron_arm_ctrl_fv (
         a_disable_to_off : assert (f_off);
       end
       if (!$past(f_frozen) && f_frozen) begin
-        a_frozen_from_active : assert ($past(check_active && ctrl_enable));
+        a_frozen_from_active : assert ($past(trace_active && ctrl_enable));
       end
 `ifdef FV_FREEZE
       if (!$past(f_frozen) && f_frozen) begin
@@ -154,6 +161,7 @@ module apron_arm_ctrl_fv (
       c_second_session : cover (arm_start && f_sessions == 2'd1 && f_ends == 2'd1);
       c_freeze_after_two : cover (frozen_event && $past(mode_post_count) == 16'd2);
       c_arming_is_last : cover (session_end && $past(arm_start));
+      c_trigger_in_frozen : cover (f_frozen && check_active && freeze_trigger && $past(f_frozen));
     end
   end
 

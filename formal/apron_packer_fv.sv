@@ -2,7 +2,8 @@
 // the timebase and the FIFO as free inputs (room free, full its complement: the FIFO's contract).
 // Immediate assertions for sby: no record lost silently (each cycle record is written or counted
 // in the next marker), the marker's count equals the records dropped since the last written
-// record, and END is never dropped and always carries tlast.
+// record, END is never dropped and always carries tlast, and in FROZEN, where the checking path
+// still offers events, nothing but a waiting marker and the END is written.
 `include "apron_defs.vh"
 
 module apron_packer_fv #(
@@ -44,6 +45,7 @@ module apron_packer_fv #(
 
   wire [`APRON_STATE_W-1:0] arm_state;
   wire                      check_active;
+  wire                      trace_active;
   wire                      arm_start;
   wire                      session_end;
   wire                      end_is_freeze;
@@ -69,6 +71,7 @@ module apron_packer_fv #(
       .freeze_trigger (freeze_trigger),
       .arm_state      (arm_state),
       .check_active   (check_active),
+      .trace_active   (trace_active),
       .arm_start      (arm_start),
       .session_end    (session_end),
       .end_is_freeze  (end_is_freeze),
@@ -82,7 +85,8 @@ module apron_packer_fv #(
   ) u_packer (
       .clk              (clk),
       .rst_n            (rst_n),
-      .check_active     (check_active),
+      // The top wires the tracing-active cycle to the packer's check_active.
+      .check_active     (trace_active),
       .arm_start        (arm_start),
       .session_end      (session_end),
       .end_is_freeze    (end_is_freeze),
@@ -135,6 +139,8 @@ module apron_packer_fv #(
   reg [`APRON_NUM_CLASSES-1:0] f_class;
   reg f_end;
   reg f_end_freeze;
+  // The event cycle was FROZEN: checking goes on, so events and classes still arrive.
+  reg f_frozen;
   // Records dropped since the last written record (saturating), an END owed and its reason.
   reg [31:0] f_dropped;
   reg f_end_owed;
@@ -178,7 +184,8 @@ module apron_packer_fv #(
       f_end_owed    <= f_end_due && !f_write_end;
       if (!f_end_owed) f_end_owed_freeze <= f_end_freeze;
     end
-    f_active     <= check_active;
+    f_active     <= trace_active;
+    f_frozen     <= arm_state == `APRON_ST_FROZEN;
     f_ev_valid   <= ev_valid;
     f_ev_killed  <= ev_killed;
     f_class      <= cycle_class;
@@ -218,6 +225,11 @@ module apron_packer_fv #(
       assert (!f_write_end ||
               f_reason == (f_end_due_freeze ? `APRON_END_FREEZE : `APRON_END_DISABLE));
       a_end_not_lost : assert (!(f_end_owed && f_stage_valid && f_end));
+      // FROZEN stops the trace: an event cycle that is not tracing-active (FROZEN, where the
+      // checking path still offers events) gets no cycle record; only the START of an arming
+      // cycle, a waiting marker or the END is written then.
+      a_inactive_no_record :
+      assert (f_active || !fifo_wr_en || f_write_start || f_write_marker || f_write_end);
       // A new session starts only with the trace path idle.
       a_start_idle : assert (!arm_start || (!f_end_due && f_dropped == 32'd0 && fifo_wr_room));
     end
@@ -231,6 +243,7 @@ module apron_packer_fv #(
       c_end_waits_for_marker : cover (f_write_end && $past(f_write_marker) && $past(f_end_due));
       c_extension : cover (f_write_cycle && f_extension);
       c_killed_dropped : cover (f_lost && f_killed);
+      c_frozen_event_offered : cover (f_frozen && f_ev_valid && f_class != 0 && check_active);
     end
   end
 

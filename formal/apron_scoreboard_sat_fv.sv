@@ -5,7 +5,8 @@
 `include "apron_defs.vh"
 
 module apron_scoreboard_sat_fv #(
-    parameter integer SB_SIZE = 2
+    parameter integer SB_SIZE  = 2,
+    parameter integer SB_SPARE = 2
 ) (
     input wire                     clk,
     input wire                     rst_n,
@@ -59,10 +60,11 @@ module apron_scoreboard_sat_fv #(
   wire [        CNT_W-1:0] inflight_count;
 
   apron_scoreboard #(
-      .XLEN   (XLEN),
-      .SB_SIZE(SB_SIZE),
-      .BYPASS (0),
-      .EPOCH_W(1)
+      .XLEN    (XLEN),
+      .SB_SIZE (SB_SIZE),
+      .SB_SPARE(SB_SPARE),
+      .BYPASS  (0),
+      .EPOCH_W (1)
   ) u_scoreboard (
       .clk               (clk),
       .rst_n             (rst_n),

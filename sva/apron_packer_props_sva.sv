@@ -1,8 +1,8 @@
 // Bound checker of apron_packer's proved record accounting (formal/apron_packer_fv.sv proves
 // it unbounded with apron_arm_ctrl driving it): no record lost silently (each cycle record is
 // written or counted in the next marker), the marker's count equals the records dropped since
-// the last written record, and END is never dropped and always carries tlast (doc/spec.rst,
-// "Record rules").
+// the last written record, END is never dropped and always carries tlast, and an event cycle
+// that is not traced (FROZEN) gets no cycle record (doc/spec.rst, "Record rules").
 `include "apron_defs.vh"
 
 module apron_packer_props_sva #(
@@ -93,6 +93,13 @@ module apron_packer_props_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || !stage_valid)
       fifo_wr_en |-> write_start || write_marker || write_end || write_cycle)
   else $error("packer: record type %0d written where the rules name none", rec_type);
+
+  // An event cycle that is not tracing-active (FROZEN, where the checking path still offers
+  // events) gets no cycle record: only the START of an arming cycle, a marker or the END.
+  a_props_inactive_no_record :
+  assert property (@(posedge clk) disable iff (!rst_n || !stage_valid)
+      fifo_wr_en && !stage_active |-> write_start || write_marker || write_end)
+  else $error("packer: record type %0d written for an event cycle that is not traced", rec_type);
 
   // No record lost silently: written as itself, or dropped and counted.
   a_props_drop_exact :
