@@ -12,7 +12,7 @@
 #define MEM_EXTRA_BYTES   (64u * 1024u)          /* zeroed data region above the program */
 #define MEM_LIMIT_BYTES   (64ull * 1024u * 1024u)
 #define ELF_LIMIT_BYTES   (64l * 1024 * 1024)
-#define INFLIGHT_LIMIT    32                     /* SB_SIZE 8 plus headroom for overfill faults */
+#define INFLIGHT_LIMIT    32                     /* SB_SIZE 8 and SB_SPARE 8 plus headroom for overfill faults */
 #define ARMED_LIMIT       256                    /* armed faults not yet fired */
 #define MEM_LAT_LIMIT     64
 #define LATE_FETCH_EXTRA  2                      /* a late target fetch misses the window by two cycles */
@@ -23,6 +23,8 @@
 #define SPURIOUS_WB_DATA  0x5a5a5a5au
 
 enum { MEM_NONE = 0, MEM_LOAD = 1, MEM_STORE = 2 };
+/* where the specification's scoreboard puts an issue */
+enum { ISSUE_STORED = 0, ISSUE_GAP = 1, ISSUE_FALLBACK = 2 };
 
 /* What one instruction does, evaluated against the architectural state when it executes. */
 typedef struct {
@@ -45,7 +47,9 @@ typedef struct {
     core_decoded_t dec;
     int            in_load_wait;
     int            wait_left;
-    int            untracked;   /* issued in the untracked mode of the specification's overrun rule */
+    int            untracked;   /* not stored by the specification's scoreboard: in the gap or the fallback */
+    int            in_gap;      /* one of the gap's untracked instructions */
+    int            spare;       /* issued beyond SB_SIZE into a spare slot (stored, RAW paused) */
     outcome_t      out;
 } slot_t;
 
@@ -100,8 +104,12 @@ static struct {
     slot_t         slot[INFLIGHT_LIMIT];
     int            head;
     int            count;
-    int            untracked_mode;   /* the specification's untracked mode on the model's in-flight count */
+    int            untracked_mode;   /* STATUS.UNTRACKED on the model's in flight: a gap open or the fallback */
     int            untracked_at_start;
+    int            fallback;         /* the specification's fallback: nothing stored until the count is zero */
+    int            raw_paused;       /* RAW paused: from an issue beyond SB_SIZE until the count is zero */
+    int            raw_paused_at_start;
+    int            deep_fill;        /* a deep overfill is issuing towards the untracked mode */
     int            redirects;        /* right-path redirects so far, and the cycles of the last two */
     uint64_t       last_redirect;
     uint64_t       prev_redirect;
@@ -425,6 +433,22 @@ static void commit(const slot_t *slot, const outcome_t *out)
 
 /* ---- faults ------------------------------------------------------------------------------ */
 
+/* The situation bits of an instruction in flight, and of the one issuing now (from the count
+   after this cycle's completion, which the model runs first). */
+static unsigned slot_bits(const slot_t *slot)
+{
+    return (slot->untracked ? FAULT_AT_UNTRACKED_INSTR : 0u) | (slot->spare ? FAULT_AT_SPARE_INSTR : 0u);
+}
+
+static int issue_place(void);
+
+static unsigned issue_bits(void)
+{
+    if (issue_place() != ISSUE_STORED)
+        return FAULT_AT_UNTRACKED_INSTR;
+    return core.count + 1 > core.cfg.sb_size ? FAULT_AT_SPARE_INSTR : 0u;
+}
+
 static int class_of(fault_kind_t kind)
 {
     switch (kind) {
@@ -441,6 +465,7 @@ static int class_of(fault_kind_t kind)
     case FAULT_DUP_RETIRE:        return CLASS_OVERRUN;
     case FAULT_LOST_WB:           return CLASS_LOST_WB;
     case FAULT_LATE_FETCH_BY_ONE: return CLASS_REDIRECT;
+    case FAULT_SB_DEEP_OVERFILL:  return CLASS_OVERRUN;
     default:                      return -1;
     }
 }
@@ -494,9 +519,9 @@ static int fault_ready(fault_kind_t kind, const cycle_info_t *info)
 }
 
 /* Records the ground truth with the model's state at the fault; 'pc' and 'instr' name the
-   instruction it acts on, 'untracked' whether that one is untracked. */
+   instruction it acts on, 'instr_bits' its FAULT_AT_UNTRACKED_INSTR and FAULT_AT_SPARE_INSTR bits. */
 static void fault_fire(int index, cycle_info_t *info, uint64_t pin_cycle, uint64_t pc, uint32_t instr,
-                       int untracked)
+                       unsigned instr_bits)
 {
     fault_record_t *rec;
     core.armed[index].fired = 1;
@@ -522,8 +547,9 @@ static void fault_fire(int index, cycle_info_t *info, uint64_t pin_cycle, uint64
     rec->instr = instr;
     if (core.untracked_at_start)
         rec->situation |= FAULT_AT_UNTRACKED_MODE;
-    if (untracked)
-        rec->situation |= FAULT_AT_UNTRACKED_INSTR;
+    if (core.raw_paused_at_start)
+        rec->situation |= FAULT_AT_RAW_PAUSED;
+    rec->situation |= instr_bits & (FAULT_AT_UNTRACKED_INSTR | FAULT_AT_SPARE_INSTR);
     if (back_to_back(info))
         rec->situation |= FAULT_AT_BACK_TO_BACK;
     if (core.pass == 0)
@@ -592,17 +618,17 @@ static void start_redirect(const slot_t *slot, uint64_t target, cycle_info_t *in
     late = fault_ready(FAULT_LATE_TARGET_FETCH, info);
     if (late >= 0) {
         core.target_fetch_cycle += LATE_FETCH_EXTRA;
-        fault_fire(late, info, window_end, slot->pc, slot->instr, slot->untracked);
+        fault_fire(late, info, window_end, slot->pc, slot->instr, slot_bits(slot));
     } else if ((late = fault_ready(FAULT_LATE_FETCH_BY_ONE, info)) >= 0) {
         core.target_fetch_cycle += 1;
-        fault_fire(late, info, window_end, slot->pc, slot->instr, slot->untracked);
+        fault_fire(late, info, window_end, slot->pc, slot->instr, slot_bits(slot));
     } else {
         /* Misdirected fetch: the first new-epoch fetch goes elsewhere and fetch itself drops
            it; the target follows in the next cycle, so the program stays on its path. */
         misdirected = fault_ready(FAULT_MISDIRECTED_FETCH, info);
         if (misdirected >= 0) {
             core.misdirect = 1;
-            fault_fire(misdirected, info, window_end, slot->pc, slot->instr, slot->untracked);
+            fault_fire(misdirected, info, window_end, slot->pc, slot->instr, slot_bits(slot));
         }
     }
     core.prev_redirect = core.last_redirect;
@@ -624,7 +650,7 @@ static void complete_wrong_path(slot_t *slot, tap_pins_t *pins, cycle_info_t *in
         pins->wb_en = 1;
         pins->wb_rd = (uint8_t)slot->dec.rd;
         pins->wb_data = to_xlen(out.value);
-        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot->untracked);
+        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot_bits(slot));
         return;
     }
     /* Stale memory write: the store is not killed and requests a write on the pins only. */
@@ -632,7 +658,7 @@ static void complete_wrong_path(slot_t *slot, tap_pins_t *pins, cycle_info_t *in
     if (fault >= 0 && slot->dec.kind == CORE_KIND_STORE) {
         pins->dmem_valid = 1;
         pins->dmem_write = 1;
-        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot->untracked);
+        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot_bits(slot));
         return;
     }
     pins->exec_kill = 1;
@@ -683,7 +709,7 @@ static void complete_right_path(slot_t *slot, tap_pins_t *pins, cycle_info_t *in
         pins->wb_data = 0;
         pins->dmem_valid = 0;
         pins->dmem_write = 0;
-        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot->untracked);
+        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot_bits(slot));
     }
     /* Lost writeback: the register is written, but the tap shows no write in the completion
        cycle, so the program runs on unchanged. */
@@ -692,13 +718,13 @@ static void complete_right_path(slot_t *slot, tap_pins_t *pins, cycle_info_t *in
         pins->wb_en = 0;
         pins->wb_rd = 0;
         pins->wb_data = 0;
-        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot->untracked);
+        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot_bits(slot));
     }
     /* Misdirected writeback: the pins name another register; the right one is written. */
     fault = fault_ready(FAULT_MISDIRECTED_WB, info);
     if (fault >= 0 && pins->wb_en) {
         pins->wb_rd = (uint8_t)(slot->dec.rd == 1 ? 2 : (slot->dec.rd ^ 1));
-        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot->untracked);
+        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot_bits(slot));
     }
     /* Wrong target: the pins show a target other than the static one while fetch follows the
        real target, so the program stays right (the monitor then also sees the fetch miss the
@@ -706,7 +732,7 @@ static void complete_right_path(slot_t *slot, tap_pins_t *pins, cycle_info_t *in
     fault = fault_ready(FAULT_WRONG_TARGET, info);
     if (fault >= 0 && redirect && (slot->dec.kind == CORE_KIND_BRANCH || slot->dec.kind == CORE_KIND_JAL)) {
         pins->exec_target = to_xlen(target + WRONG_TARGET_SKEW);
-        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot->untracked);
+        fault_fire(fault, info, core.cycle, slot->pc, slot->instr, slot_bits(slot));
     }
     if (redirect)
         start_redirect(slot, target, info);
@@ -744,19 +770,58 @@ static void execute_oldest(tap_pins_t *pins, cycle_info_t *info)
     slot_pop();
 }
 
+/* The specification's placement of an issue, judged against the instructions in flight as this
+   cycle's completion (which the model runs first) leaves them: stored while a slot is free (behind
+   the gap if one is open); with every slot full it starts the gap or joins it, unless a stored
+   entry is younger than the gap, which starts the fallback; nothing is stored in the fallback. */
+static int issue_place(void)
+{
+    int stored = 0, gap_open = 0, younger = 0;
+    if (core.fallback)
+        return ISSUE_FALLBACK;
+    for (int age = 0; age < core.count; age++) {
+        const slot_t *slot = slot_at(age);
+        if (slot->in_gap) {
+            gap_open = 1;
+        } else if (!slot->untracked) {
+            stored++;
+            younger |= gap_open;
+        }
+    }
+    if (stored < core.cfg.sb_size + core.cfg.sb_spare)
+        return ISSUE_STORED;
+    return younger ? ISSUE_FALLBACK : ISSUE_GAP;
+}
+
+/* STATUS.UNTRACKED on the model's instructions in flight: a gap open or the fallback. */
+static int gap_or_fallback(void)
+{
+    if (core.fallback)
+        return 1;
+    for (int age = 0; age < core.count; age++)
+        if (slot_at(age)->in_gap)
+            return 1;
+    return 0;
+}
+
 static void issue(const core_decoded_t *dec, tap_pins_t *pins)
 {
     slot_t *slot = slot_at(core.count);
+    int place = issue_place();
     memset(slot, 0, sizeof *slot);
     slot->pc = core.fetched.pc;
     slot->instr = core.fetched.instr;
     slot->epoch = core.fetched.epoch;
     slot->dec = *dec;
-    /* the overrun rule: an issue that would leave more than SB_SIZE in flight (counted after
-       this cycle's completion, which ran first) starts the untracked mode */
+    /* the overrun rules on the count after this cycle's completion, which ran first: an issue
+       that leaves more than SB_SIZE in flight pauses RAW and, stored, takes a spare slot */
     if (core.count + 1 > core.cfg.sb_size)
-        core.untracked_mode = 1;
-    slot->untracked = core.untracked_mode;
+        core.raw_paused = 1;
+    if (place == ISSUE_FALLBACK)
+        core.fallback = 1;
+    slot->untracked = place != ISSUE_STORED;
+    slot->in_gap = place == ISSUE_GAP;
+    slot->spare = place == ISSUE_STORED && core.count + 1 > core.cfg.sb_size;
     core.count++;
     core.fetched.valid = 0;
     pins->decode_fire = 1;
@@ -773,7 +838,7 @@ static int fire_duplicate_retire(tap_pins_t *pins, cycle_info_t *info)
         return 0;
     pins->exec_fire = 1;
     info->dup_fired = 1;
-    fault_fire(fault, info, core.cycle, 0, 0, 0);
+    fault_fire(fault, info, core.cycle, 0, 0, 0u);
     return 1;
 }
 
@@ -802,7 +867,7 @@ static void skip_load_wait_stall(tap_pins_t *pins, cycle_info_t *info)
     fault = fault_ready(FAULT_SKIP_RAW_STALL, info);
     if (fault < 0)
         return;
-    fault_fire(fault, info, core.cycle, core.fetched.pc, core.fetched.instr, core.untracked_mode);
+    fault_fire(fault, info, core.cycle, core.fetched.pc, core.fetched.instr, issue_bits());
     issue(&dec, pins);
 }
 
@@ -824,6 +889,9 @@ int core_raw_place(void)
     return reads_rd_of(&dec, load);
 }
 
+static int raw_hazard(const core_decoded_t *dec, const cycle_info_t *info);
+static int system_in_flight(void);
+
 /* Two stages: E decodes, issues and executes; a load holds E through its load wait. */
 static void stage_execute_two(tap_pins_t *pins, cycle_info_t *info)
 {
@@ -842,8 +910,25 @@ static void stage_execute_two(tap_pins_t *pins, cycle_info_t *info)
     execute_oldest(pins, info);
 }
 
+/* A deep overfill holds execute (a legal stall) in every cycle in which decode can issue, so
+   that the in-flight count climbs through the spare slots; a hazard, a serializing instruction
+   or an empty fetch register lets execute run instead. */
+static int deep_fill_holds(void)
+{
+    core_decoded_t dec;
+    cycle_info_t none;
+    if (!core.deep_fill || core.halted || !core.fetched.valid || dup_retire_due() || system_in_flight() ||
+        core.count >= INFLIGHT_LIMIT - 1)
+        return 0;
+    memset(&none, 0, sizeof none);
+    core_decode(core.fetched.instr, core.cfg.xlen, &dec);
+    return !raw_hazard(&dec, &none);
+}
+
 static void stage_execute_three(tap_pins_t *pins, cycle_info_t *info)
 {
+    if (deep_fill_holds())
+        return;
     if (core.count > 0)
         execute_oldest(pins, info);
     else
@@ -893,17 +978,30 @@ static void stage_decode_three(tap_pins_t *pins, cycle_info_t *info)
     fault = fault_ready(FAULT_SKIP_RAW_STALL, info);
     if (fault >= 0 && hazard && room) {
         hazard = 0;
-        fault_fire(fault, info, core.cycle, core.fetched.pc, core.fetched.instr, core.untracked_mode);
+        fault_fire(fault, info, core.cycle, core.fetched.pc, core.fetched.instr, issue_bits());
     }
     /* Overfilled scoreboard: the queue has headroom, so one issue too many is harmless here. */
     fault = fault_ready(FAULT_SB_OVERFILL, info);
     if (fault >= 0 && !room && !hazard && core.count < INFLIGHT_LIMIT - 1) {
         room = 1;
-        fault_fire(fault, info, core.cycle, core.fetched.pc, core.fetched.instr, core.untracked_mode);
+        fault_fire(fault, info, core.cycle, core.fetched.pc, core.fetched.instr, issue_bits());
+    }
+    /* Deep overfill: the same, and issues go on past the full scoreboard (execute held while
+       they can) until one leaves more than SB_SIZE + SB_SPARE in flight. Its pins are those of
+       the first issue too many. */
+    fault = fault_ready(FAULT_SB_DEEP_OVERFILL, info);
+    if (fault >= 0 && !room && !hazard && core.count < INFLIGHT_LIMIT - 1) {
+        room = 1;
+        core.deep_fill = 1;
+        fault_fire(fault, info, core.cycle, core.fetched.pc, core.fetched.instr, issue_bits());
+    } else if (core.deep_fill && !room && !hazard && core.count < INFLIGHT_LIMIT - 1) {
+        room = 1;
     }
     if (hazard || !room)
         return;
     issue(&dec, pins);
+    if (slot_at(core.count - 1)->untracked)
+        core.deep_fill = 0;
 }
 
 /* Fetch predicts PC + 4; a redirect's target is fetched REDIRECT_LAT cycles after it, and
@@ -963,6 +1061,7 @@ void core_step(tap_pins_t *pins)
     }
     compact_armed();
     core.untracked_at_start = core.untracked_mode;
+    core.raw_paused_at_start = core.raw_paused;
     pins->pipe_empty = core.count == 0 && !core.pending;
     if (core.cfg.stages == 2) {
         stage_execute_two(pins, &info);
@@ -977,11 +1076,16 @@ void core_step(tap_pins_t *pins)
         pins->wb_en = 1;
         pins->wb_rd = (uint8_t)(1 + core.cycle % 15);
         pins->wb_data = to_xlen(SPURIOUS_WB_DATA);
-        fault_fire(fault, &info, core.cycle, 0, 0, 0);
+        fault_fire(fault, &info, core.cycle, 0, 0, 0u);
     }
-    /* the untracked mode ends when the in-flight count returns to zero at the end of a cycle */
-    if (core.count == 0)
-        core.untracked_mode = 0;
+    /* the RAW pause and the fallback end when the in-flight count returns to zero at the end of
+       a cycle; the gap closes when its last instruction completes */
+    if (core.count == 0) {
+        core.fallback = 0;
+        core.raw_paused = 0;
+        core.deep_fill = 0;
+    }
+    core.untracked_mode = gap_or_fallback();
     core.cycle++;
 }
 
@@ -1134,7 +1238,8 @@ int core_init(const core_config_t *cfg, const char *elf_path)
     core.passes = 1;
     if ((cfg->xlen != 32 && cfg->xlen != 64) || (cfg->stages != 2 && cfg->stages != 3) ||
         cfg->bypass < 0 || cfg->bypass > 2 || cfg->redirect_lat < 1 || cfg->redirect_lat > 3 ||
-        (cfg->stages == 3 && (cfg->sb_size < 1 || cfg->sb_size > 8)) || cfg->epoch_w < 1 || cfg->epoch_w > 4 ||
+        (cfg->stages == 3 && (cfg->sb_size < 1 || cfg->sb_size > 8)) || cfg->sb_spare < 0 || cfg->sb_spare > 8 ||
+        cfg->epoch_w < 1 || cfg->epoch_w > 4 ||
         cfg->mem_lat_max < 1 || cfg->mem_lat_max > MEM_LAT_LIMIT) {
         set_error("configuration out of range", 0);
         return -1;
@@ -1197,6 +1302,7 @@ int core_armed_count(int place)
 void core_set_passes(int passes) { core.passes = passes < 1 ? 1 : passes; }
 int  core_pass(void)             { return core.pass; }
 int  core_untracked(void)        { return core.untracked_mode; }
+int  core_raw_paused(void)       { return core.raw_paused; }
 
 const fault_record_t *core_fault(int index)
 {

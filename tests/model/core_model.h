@@ -12,6 +12,7 @@ typedef struct {
     int      epoch_w;       /* epoch width, 1..4 */
     int      mem_lat_max;   /* load wait cycles drawn from 1..mem_lat_max */
     uint32_t seed;
+    int      sb_spare;      /* the monitor's SB_SPARE (0..8): the situation bits and the deep overfill */
 } core_config_t;
 
 /* Fault kinds, one per violation class (plus variants). */
@@ -31,6 +32,8 @@ typedef enum {
     FAULT_DUP_RETIRE,         /* OVERRUN (underrun sub-code): an extra execute fire with nothing in flight */
     FAULT_LOST_WB,            /* LOST_WB: a right-path completion with a destination shows no register write */
     FAULT_LATE_FETCH_BY_ONE,  /* REDIRECT: the target fetch comes REDIRECT_LAT+1 cycles after the redirect */
+    FAULT_SB_DEEP_OVERFILL,   /* OVERRUN: issues into a full scoreboard, execute held, until one finds all
+                                 SB_SIZE + SB_SPARE slots full (untracked: it starts the gap) */
     FAULT_KIND_COUNT
 } fault_kind_t;
 
@@ -42,14 +45,20 @@ enum {
 };
 
 /* The model's state at a fault (fault_record_t.situation), for the reason of a miss. The
-   untracked bits follow the specification's overrun rule on the model's own in-flight count,
-   taking the monitor as armed from the model's first cycle with SB_SIZE = the config's sb_size. */
+   overrun bits follow the specification's rules on the model's own instructions in flight, taking
+   the monitor as armed from the model's first cycle with the config's sb_size and sb_spare: an
+   issue that leaves more than SB_SIZE in flight pauses RAW until the count returns to zero; an
+   issue that finds all SB_SIZE + SB_SPARE slots stored starts or joins the gap (untracked), or,
+   with a stored entry younger than the gap, starts the fallback (nothing stored until the count
+   is zero); the other issues are stored, behind the gap too. */
 enum {
-    FAULT_AT_UNTRACKED_MODE  = 1,  /* the untracked mode was on at the start of the cycle */
-    FAULT_AT_UNTRACKED_INSTR = 2,  /* the instruction the fault acts on is untracked */
+    FAULT_AT_UNTRACKED_MODE  = 1,  /* STATUS.UNTRACKED at the start of the cycle: a gap open or the fallback */
+    FAULT_AT_UNTRACKED_INSTR = 2,  /* the instruction the fault acts on is untracked (in the gap or the fallback) */
     FAULT_AT_WITH_OTHER      = 4,  /* another fault has the same pin cycle */
     FAULT_AT_BACK_TO_BACK    = 8,  /* two right-path redirects within REDIRECT_LAT + 3 cycles */
-    FAULT_AT_FIRST_PASS      = 16  /* in the program's first pass (cycle 0 is the monitor's arming cycle) */
+    FAULT_AT_FIRST_PASS      = 16, /* in the program's first pass (cycle 0 is the monitor's arming cycle) */
+    FAULT_AT_RAW_PAUSED      = 32, /* RAW was paused at the start of the cycle (an overrun, not drained) */
+    FAULT_AT_SPARE_INSTR     = 64  /* the instruction the fault acts on issued beyond SB_SIZE into a spare slot */
 };
 
 typedef struct {
@@ -86,7 +95,8 @@ int      core_elf_xlen(const char *elf_path); /* 32 or 64 from the ELF class, 0 
    entry point and restores the registers and memory of the loaded image. */
 void     core_set_passes(int passes);
 int      core_pass(void);                  /* the pass now running, from 0 */
-int      core_untracked(void);             /* the untracked mode as the model follows it */
+int      core_untracked(void);             /* a gap open or the fallback (STATUS.UNTRACKED) as the model follows it */
+int      core_raw_paused(void);            /* RAW paused (an overrun not yet drained), as the model follows it */
 int      core_raw_place(void);             /* 1: on two stages, the next step can issue behind a waiting
                                               load (the place of FAULT_SKIP_RAW_STALL) */
 

@@ -16,6 +16,8 @@ enum { END_DISABLE = 1, END_FREEZE = 2 };
 #define MODE_MASK      0xFFFFFFFFu      /* every bit is a field */
 #define NCLASSES       8
 #define FIFO_SLOTS_MAX 33               /* FIFO_DEPTH + 1 storage entries */
+#define SB_SLOTS_MAX   16               /* SB_SIZE + SB_SPARE */
+#define VERSION_WORD   0x00010100u      /* 1.1.0 */
 #define RESP_OKAY      0
 #define RESP_SLVERR    2
 
@@ -89,11 +91,15 @@ static struct {
     uint32_t freeze_left;
     int      session_end, end_is_freeze, frozen_event;
 
-    /* shadow scoreboard */
-    entry_t  sb[8];
+    /* shadow scoreboard: SB_SIZE + SB_SPARE slots in issue order; the gap of untracked
+       instructions sits behind the first 'ahead' of them while its count is nonzero */
+    entry_t  sb[SB_SLOTS_MAX];
     int      n;
     int      inflight;
-    int      untracked;
+    int      raw_paused;
+    int      gap;
+    int      ahead;
+    int      fallback;
 
     /* epoch, redirect window, expected PC */
     unsigned mon_epoch;
@@ -314,7 +320,7 @@ int monref_init(const monref_params_t *params)
         p->bypass < 0 || p->bypass > 2 || p->redirect_lat < 1 || p->redirect_lat > 3 ||
         (p->tdata_width != 128 && p->tdata_width != 256) ||
         (p->xlen == 64 && p->tdata_width != 256) || p->fifo_depth < 4 || p->fifo_depth > 32 ||
-        (p->ext_timebase != 0 && p->ext_timebase != 1))
+        (p->ext_timebase != 0 && p->ext_timebase != 1) || p->sb_spare < 0 || p->sb_spare > 8)
         return -1;
     memset(&m, 0, sizeof m);
     m.p = *p;
@@ -324,7 +330,7 @@ int monref_init(const monref_params_t *params)
                    (uint32_t)p->sb_size << 2 | (uint32_t)p->epoch_w << 6 |
                    (uint32_t)p->bypass << 9 | (uint32_t)p->redirect_lat << 11 |
                    (uint32_t)(p->tdata_width == 256) << 13 | (uint32_t)p->fifo_depth << 14 |
-                   (uint32_t)p->ext_timebase << 20;
+                   (uint32_t)p->ext_timebase << 20 | (uint32_t)p->sb_spare << 21;
     monref_reset();
     return 0;
 }
@@ -353,9 +359,9 @@ void monref_info(monref_info_t *info) { *info = m.info; }
 
 static uint32_t status_word(void)
 {
-    return (uint32_t)m.state | (uint32_t)m.untracked << 2 | (uint32_t)((m.sticky >> 6) & 1) << 3 |
+    return (uint32_t)m.state | (uint32_t)m.raw_paused << 2 | (uint32_t)((m.sticky >> 6) & 1) << 3 |
            (uint32_t)m.drops_waiting << 4 | (uint32_t)m.cap_valid << 5 |
-           (uint32_t)m.ts_step_err << 6 | (uint32_t)(m.level & 0x3f) << 8 |
+           (uint32_t)m.ts_step_err << 6 | (uint32_t)(m.gap != 0 || m.fallback) << 7 | (uint32_t)(m.level & 0x3f) << 8 |
            (uint32_t)(m.inflight & 0xff) << 16;
 }
 
@@ -369,7 +375,7 @@ int monref_read(uint32_t addr, uint32_t *data)
     }
     switch (a) {
     case 0x000: v = 0x41505254u; break;
-    case 0x004: v = 0x00010000u; break;
+    case 0x004: v = VERSION_WORD; break;
     case 0x008: v = m.param_word; break;
     case 0x010: v = (uint32_t)m.ctrl_enable; break;
     case 0x014: v = m.mode; break;
@@ -610,7 +616,9 @@ void monref_step(const tap_pins_t *cap_in, int tready)
 
     /* ---- arming --------------------------------------------------------------------------- */
     int arming = m.state == ST_WAIT_EMPTY && m.ctrl_enable && c.pipe_empty && trace_start_ok;
-    int active = m.state == ST_ARMED || arming;
+    /* checking-active: ARMED, FROZEN and the arming cycle; tracing-active: ARMED and arming */
+    int tracing = m.state == ST_ARMED || arming;
+    int active = tracing || m.state == ST_FROZEN;
 
     if (arming) {
         memset(&wr, 0, sizeof wr);
@@ -633,7 +641,9 @@ void monref_step(const tap_pins_t *cap_in, int tready)
     uint32_t ev_instr = 0;
 
     if (active) {
-        const int n = m.n, inflight = m.inflight, untracked = m.untracked;
+        const int n = m.n, inflight = m.inflight, raw_paused = m.raw_paused;
+        const int gap = m.gap, ahead = gap > 0 ? m.ahead : 0, fallback = m.fallback;
+        const int sb_slots = m.p.sb_size + m.p.sb_spare;
         const uint64_t exp_start = m.exp_pc;
         decoded_t di;
         int df = c.decode_fire != 0;
@@ -643,6 +653,9 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         int lost_wb = 0;
         entry_t newe, comp, old;
         int comp_valid = 0, comp_tracked = 0, comp_is_new = 0, old_valid = 0;
+        /* the gap ahead of every stored entry: the oldest in flight is untracked */
+        const int gap_at_head = gap > 0 && ahead == 0;
+        int comp_stored = 0, comp_gap = 0;
 
         memset(&di, 0, sizeof di);
         memset(&comp, 0, sizeof comp);
@@ -650,8 +663,9 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         if (df)
             decode(c.decode_instr, &di);
 
-        /* RAW search over the entries in flight at the start of the cycle */
-        if (df && !untracked) {
+        /* RAW search over the entries stored at the start of the cycle, spare slots included,
+           unless RAW is paused */
+        if (df && !raw_paused) {
             int srcs[2] = { di.rs1_used ? di.rs1 : 0, di.rs2_used ? di.rs2 : 0 };
             for (int k = 0; k < 2; k++) {
                 if (srcs[k] == 0)
@@ -659,7 +673,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
                 for (int i = 0; i < n; i++) {
                     if (!m.sb[i].dst_valid || m.sb[i].dst != srcs[k])
                         continue;
-                    int completing = i == 0 && xf;
+                    int completing = i == 0 && xf && !gap_at_head;
                     int blocks = !completing || m.p.bypass == 0 ||
                                  (m.p.bypass == 1 && m.sb[0].kind == KIND_LOAD);
                     if (blocks)
@@ -667,9 +681,9 @@ void monref_step(const tap_pins_t *cap_in, int tready)
                 }
             }
         }
-        if (df && !untracked && !xf && inflight >= m.p.sb_size)
+        /* overrun: every issue that leaves more than SB_SIZE in flight */
+        if (df && inflight + 1 - xf > m.p.sb_size)
             overrun = 1;
-        int store_issue = df && !untracked && !overrun;
         int wrong_issue = m.mon_epoch_valid && c.decode_epoch != m.mon_epoch;
         newe.pc = c.decode_pc;
         newe.instr = c.decode_instr;
@@ -678,23 +692,44 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         newe.kind = di.kind;
         newe.wrong = wrong_issue;
 
-        /* the completion applies to the oldest in flight, counting a same-cycle insert */
+        /* the completion applies to the oldest in flight, counting a same-cycle insert: the
+           stored entries older than the gap, the gap, the stored entries younger than it, the
+           fallback's instructions */
         if (xf) {
-            if (n > 0) {
-                comp_valid = 1; comp_tracked = 1; comp = m.sb[0];
+            if (gap_at_head) {
+                comp_valid = 1; comp_gap = 1;
+            } else if (n > 0) {
+                comp_valid = 1; comp_tracked = 1; comp_stored = 1; comp = m.sb[0];
             } else if (inflight > 0) {
-                comp_valid = 1; comp_tracked = 0;
+                comp_valid = 1;
             } else if (df) {
-                comp_valid = 1; comp_tracked = store_issue; comp_is_new = store_issue;
-                if (store_issue)
-                    comp = newe;
+                /* nothing in flight: the issue is stored (no slot full, no fallback) and completes */
+                comp_valid = 1; comp_tracked = 1; comp_is_new = 1; comp = newe;
             } else {
                 underrun = 1;
             }
         }
-        if (n > 0) {
+        /* the issue is judged against the scoreboard as the completion leaves it */
+        const int n_left = n - comp_stored;
+        const int gap_left = gap - comp_gap;
+        const int ahead_left = gap_left > 0 ? ahead - (comp_stored && ahead > 0) : 0;
+        const int counted = comp_valid || inflight < INFLIGHT_MAX;   /* saturated: not counted */
+        int store_issue = 0, gap_next = gap_left, ahead_next = ahead_left, fallback_start = 0;
+        if (df && !fallback && !comp_is_new) {
+            if (n_left < sb_slots) {
+                store_issue = 1;                       /* behind the gap if one is open */
+            } else if (gap_left == 0) {
+                gap_next = counted ? 1 : 0;            /* starts a gap, every stored entry older */
+                ahead_next = n_left;
+            } else if (ahead_left == n_left) {
+                gap_next = gap_left + counted;         /* joins the gap */
+            } else {
+                fallback_start = 1;                    /* it would start a second gap */
+            }
+        }
+        if (n > 0 && !gap_at_head) {
             old_valid = 1; old = m.sb[0];
-        } else if (inflight == 0 && store_issue) {
+        } else if (inflight == 0 && df) {
             old_valid = 1; old = newe;
         }
 
@@ -794,31 +829,37 @@ void monref_step(const tap_pins_t *cap_in, int tready)
 
         /* scoreboard update */
         {
-            entry_t next[9];
+            entry_t next[SB_SLOTS_MAX + 1];
             int nn = 0;
-            for (int i = (comp_tracked && !comp_is_new) ? 1 : 0; i < n; i++)
+            for (int i = comp_stored; i < n; i++)
                 next[nn++] = m.sb[i];
             if (rp_redirect)
                 for (int i = 0; i < nn; i++)
                     next[i].wrong = 1;
-            if (store_issue && !comp_is_new) {
+            if (store_issue) {
                 entry_t e = newe;
                 if (rp_redirect)
                     e.wrong = 1;
                 next[nn++] = e;
             }
-            for (int i = 0; i < nn && i < 8; i++)
+            for (int i = 0; i < nn && i < SB_SLOTS_MAX; i++)
                 m.sb[i] = next[i];
-            m.n = nn > 8 ? 8 : nn;
+            m.n = nn > SB_SLOTS_MAX ? SB_SLOTS_MAX : nn;
             /* saturating at 255; an issue and a completion in one cycle leave it unchanged */
             if (df && !comp_valid && inflight < INFLIGHT_MAX)
                 m.inflight = inflight + 1;
             else if (!df && comp_valid && inflight > 0)
                 m.inflight = inflight - 1;
+            m.gap = gap_next;
+            m.ahead = gap_next > 0 ? ahead_next : 0;
             if (overrun)
-                m.untracked = 1;
-            if (m.inflight == 0)
-                m.untracked = 0;
+                m.raw_paused = 1;
+            if (fallback_start)
+                m.fallback = 1;
+            if (m.inflight == 0) {
+                m.raw_paused = 0;
+                m.fallback = 0;
+            }
         }
         m.mon_epoch = ep;
         m.mon_epoch_valid = epv;
@@ -848,10 +889,13 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         ev_redirect = redir && !kill;
         ev_untracked = !comp_tracked;
     } else {
-        /* every checker starts afresh in an inactive cycle */
+        /* every checker starts afresh in a cycle that is not checking-active */
         m.n = 0;
         m.inflight = 0;
-        m.untracked = 0;
+        m.raw_paused = 0;
+        m.gap = 0;
+        m.ahead = 0;
+        m.fallback = 0;
         m.mon_epoch = 0;
         m.mon_epoch_valid = 0;
         m.win_open = 0;
@@ -953,7 +997,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
     /* ---- packer stage register -------------------------------------------------------------- */
     m.pk.session_end = session_end_now;
     m.pk.end_is_freeze = end_is_freeze_now;
-    m.pk.active = active;
+    m.pk.active = tracing;         /* FROZEN is checked, not traced */
     m.pk.ev_valid = ev_valid;
     m.pk.ev_killed = ev_killed;
     m.pk.ev_pc = ev_pc & m.xmask;
@@ -993,6 +1037,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
     m.irq = irq_next;
 
     info->active = active;
+    info->tracing = tracing;
     info->arming = arming;
     info->raw_classes = (uint8_t)raw_vec;
     info->classes = (uint8_t)masked;
@@ -1003,7 +1048,8 @@ void monref_step(const tap_pins_t *cap_in, int tready)
     info->state = m.state;
     info->fifo_level = m.level;
     info->out_valid = m.tvalid;
-    info->untracked = m.untracked;
+    info->untracked = m.gap != 0 || m.fallback;
+    info->raw_paused = m.raw_paused;
     info->inflight = m.inflight;
     info->drops_waiting = m.drops_waiting;
     info->end_waiting = m.end_waiting;

@@ -15,6 +15,7 @@ typedef struct {
     int tdata_width;   /* 128 or 256 */
     int fifo_depth;    /* 4..32 */
     int ext_timebase;  /* 0: own cycle counter; 1: cycle_count follows the capture-stage ts_value */
+    int sb_spare;      /* 0..8: spare scoreboard slots beyond SB_SIZE */
 } monref_params_t;
 
 /* Registered outputs of the current cycle. tdata is meaningful while tvalid is high. */
@@ -30,7 +31,8 @@ typedef struct {
 /* What the last monref_step did, and the state it left, for test reports. */
 typedef struct {
     uint64_t cycle;            /* cycle number of the step just taken */
-    int      active;           /* that capture cycle was checked and traced */
+    int      active;           /* that capture cycle was checking-active (ARMED, FROZEN, arming) */
+    int      tracing;          /* ... and tracing-active (ARMED, arming) */
     int      arming;           /* it was the arming cycle */
     uint8_t  raw_classes;      /* class vector before the mask */
     uint8_t  classes;          /* masked class vector */
@@ -42,7 +44,8 @@ typedef struct {
     int      state;            /* STATE after the step */
     int      fifo_level;       /* FIFO level after the step */
     int      out_valid;        /* tvalid after the step */
-    int      untracked;
+    int      untracked;        /* the untracked mode after the step */
+    int      raw_paused;       /* RAW paused after the step */
     int      inflight;
     int      drops_waiting;
     int      end_waiting;

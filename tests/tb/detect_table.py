@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Detection table over the per-run detection files of the top-level injection runs: per fault
 kind the faults fired, those detected with the right class within two cycles and the rate, also
-split by pipeline; the total against the target; the hard places; and every miss with its run,
-cycle and reason.
+split by pipeline and by parameter set; the total against the target; the hard places; the
+misses by the blind window they fall in and by reason; and every miss with its run, cycle and
+reason.
 Exits 1 on a missing or unparsed file, a run without a fired fault, a miss the specification
 does not explain, or a total below the target."""
 
@@ -13,9 +14,19 @@ import sys
 
 TARGET = 98.0
 FAULT = re.compile(r"^fault (\d+) kind=(\S+) class=(\S+) pin=(\d+) cycle=(-?\d+) detected=(-?\d+) "
-                   r"pc=(0x[0-9a-f]+) places=(\S+) reason=(.*)$")
+                   r"pc=(0x[0-9a-f]+) places=(\S+) blind=(\S+) reason=(.*)$")
 END = re.compile(r"^end fired=(\d+) detected=(\d+)$")
-HEAD = re.compile(r"^detect v2 faults=(\d+) stages=([23])$")
+HEAD = re.compile(r"^detect v3 faults=(\d+) stages=([23]) sb_size=(\d+) sb_spare=(\d+)$")
+# The blind windows a miss can fall in, as the detection files name them.
+BLIND = {
+    "untracked_mode": "untracked: in the gap or the fallback (STATUS.UNTRACKED)",
+    "raw_paused": "RAW paused after an overrun, entries in the spare slots",
+    "frozen": "FROZEN, not checking",
+    "inactive": "monitor off or not armed",
+    "masked": "class masked by MODE.CLASS_EN",
+    "unknown_instr": "instruction unknown to the monitor (register index at or above NREGS)",
+    "unexplained": "other: not explained by the specification",
+}
 
 
 def run_name(path, results):
@@ -39,9 +50,14 @@ def parse(path):
         match = FAULT.match(line)
         if not match:
             return None, "line %d unparsed: %s" % (number, line[:80])
+        detected = int(match.group(6)) >= 0
+        blind = match.group(9)
+        if (blind == "-") != detected or (blind != "-" and blind not in BLIND):
+            return None, "line %d: blind window '%s' with detected=%s" % (number, blind, match.group(6))
         faults.append({"kind": match.group(2), "class": match.group(3), "cycle": int(match.group(5)),
-                       "detected": int(match.group(6)) >= 0, "places": match.group(8),
-                       "reason": match.group(9), "pin": int(match.group(4)), "stages": stages})
+                       "detected": detected, "places": match.group(8), "blind": blind,
+                       "reason": match.group(10), "pin": int(match.group(4)), "stages": stages,
+                       "spare": int(head.group(4))})
     end = END.match(lines[-1]) if len(lines) > 1 else None
     if not end:
         return None, "no end line (the run stopped before its report)"
@@ -61,7 +77,7 @@ def main():
     if not args.files:
         print("detection: no detection file was named")
         return 1
-    kinds, pipes, places, misses, errors = {}, {}, {}, [], []
+    kinds, pipes, places, configs, misses, errors = {}, {}, {}, {}, [], []
     for path in args.files:
         faults, error = parse(path)
         name = run_name(path, args.results)
@@ -73,6 +89,10 @@ def main():
             row[0] += 1
             row[1] += fault["detected"]
             cell = pipes.setdefault((fault["kind"], fault["stages"]), [0, 0])
+            cell[0] += 1
+            cell[1] += fault["detected"]
+            cell = configs.setdefault((name.split("/")[1] if name.count("/") >= 2 else "-", fault["spare"]),
+                                      [0, 0])
             cell[0] += 1
             cell[1] += fault["detected"]
             if fault["places"] != "-":
@@ -100,12 +120,23 @@ def main():
             cell = pipes.get((kind, stages))
             text += "  %-24s" % ("fired %5d, detected %5d" % tuple(cell) if cell else "-")
         print("    %-18s%s" % (kind, text.rstrip()))
+    print("  by parameter set:")
+    for config, spare in sorted(configs):
+        cell = configs[(config, spare)]
+        print("    %-18s SB_SPARE %d  fired %6d, detected %6d  %7.1f%%" % (
+            config, spare, cell[0], cell[1], 100.0 * cell[1] / cell[0]))
     print("  hard places (a fault may be in several):")
     for place in sorted(places):
         cell = places[place]
         print("    %-26s fired %6d, detected %6d" % (place, cell[0], cell[1]))
-    unexplained = sum(1 for _, fault in misses if fault["reason"].startswith("UNEXPLAINED"))
-    print("  misses: %d (%d unexplained by the specification), by reason:" % (len(misses), unexplained))
+    unexplained = sum(1 for _, fault in misses if fault["blind"] == "unexplained")
+    print("  misses: %d (%d unexplained by the specification), by blind window:" % (len(misses), unexplained))
+    windows = {}
+    for _, fault in misses:
+        windows[fault["blind"]] = windows.get(fault["blind"], 0) + 1
+    for window in sorted(windows, key=lambda text: -windows[text]):
+        print("    %6d  %-15s %s" % (windows[window], window, BLIND[window]))
+    print("  misses by reason:")
     reasons = {}
     for _, fault in misses:
         reason = re.sub(r"cycle -?\d+", "cycle N", re.sub(r" \(raised [^)]*\)", "", fault["reason"]))
@@ -114,8 +145,8 @@ def main():
         print("    %6d  %s" % (reasons[reason], reason))
     print("  each miss:")
     for name, fault in misses:
-        print("    %s cycle %d (core pin cycle %d) %s [%s]: %s" % (
-            name, fault["cycle"], fault["pin"], fault["kind"], fault["places"], fault["reason"]))
+        print("    %s cycle %d (core pin cycle %d) %s [%s] %s: %s" % (
+            name, fault["cycle"], fault["pin"], fault["kind"], fault["places"], fault["blind"], fault["reason"]))
     for error in errors:
         print("  FAILED detection file %s" % error)
     if unexplained:

@@ -18,7 +18,9 @@ TB_CFLAGS   := -std=c99 -O2 -Wall -Wextra -Itests/model -I$(TB_DIR)
 TB_VFLAGS   := --build-jobs 4 --output-split 3000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 # Parameter sets: the defaults at each BYPASS, XLEN 64, the two corners, the defaults on the
-# shared timebase, and the release's largest configuration (the layout's).
+# shared timebase, and the release's largest configuration (the layout's, with SB_SPARE 8); the
+# others run SB_SPARE's default 2. TB_CONFIGS are the sets of the detection table. spare0 is the
+# defaults at SB_SPARE 0, release 1.0's scoreboard up to the first overrun.
 TB_CONFIGS           := default bypass1 bypass2 rv64 small large misc default_ext release_large
 TB_PARAMS_default    :=
 TB_PARAMS_bypass1    := -GBYPASS=1
@@ -29,7 +31,8 @@ TB_PARAMS_large      := -GXLEN=64 -GSB_SIZE=8 -GFIFO_DEPTH=32 -GTDATA_WIDTH=256
 TB_PARAMS_misc       := -GNREGS=16 -GSB_SIZE=4 -GEPOCH_W=3 -GREDIRECT_LAT=3 -GFIFO_DEPTH=8 -GTDATA_WIDTH=256
 TB_PARAMS_default_ext := -GEXT_TIMEBASE=1
 TB_PARAMS_release_large := -GXLEN=64 -GNREGS=32 -GSB_SIZE=8 -GEPOCH_W=4 -GBYPASS=2 -GREDIRECT_LAT=3 \
-                           -GTDATA_WIDTH=256 -GFIFO_DEPTH=32 -GEXT_TIMEBASE=1
+                           -GTDATA_WIDTH=256 -GFIFO_DEPTH=32 -GEXT_TIMEBASE=1 -GSB_SPARE=8
+TB_PARAMS_spare0     := -GSB_SPARE=0
 TB_BYPASS_default    := 0
 TB_BYPASS_bypass1    := 1
 TB_BYPASS_bypass2    := 2
@@ -38,6 +41,7 @@ TB_BYPASS_small      := 0
 TB_BYPASS_large      := 0
 TB_BYPASS_default_ext := 0
 TB_BYPASS_release_large := 2
+TB_BYPASS_spare0     := 0
 
 # The build always leaves a status file, so that every run can write its result.
 $(TB_BUILD)/%/build.status: $(RTL_FILES) $(SVA_FILES) $(TB_SV) $(TB_C) $(TB_H) $(TB_DIR)/tb.mk
@@ -119,6 +123,7 @@ TB_FAULT_ELF_spurious_wb       := $(TB_ELF_LOADS)
 TB_FAULT_ELF_misdirected_wb    := $(TB_ELF_LOADS)
 TB_FAULT_ELF_sb_overfill       := $(CASES_OUT)/rv32/store_fill.elf
 TB_FAULT_ELF_dup_retire        := $(TB_ELF_LOADS)
+TB_FAULT_ELF_deep_overfill     := $(CASES_OUT)/rv32/store_fill.elf
 TB_FAULTS_3 := raw stale_reg stale_mem late_fetch misdirected_fetch skip_retire wrong_target \
                spurious_wb misdirected_wb sb_overfill dup_retire
 TB_FAULTS_2 := stale_reg stale_mem late_fetch misdirected_fetch skip_retire wrong_target \
@@ -152,8 +157,10 @@ $(foreach stages,2 3,$(eval $(call tb_test,default,disable_enable_s$(stages),$(C
   +test=disable_enable +clean +stages=$(stages) +action_cycle=400 +seed=3$(stages))))
 $(eval $(call tb_test,default,reset_mid_s2,$(CASES_OUT)/rv32/branch_loops.elf,+test=reset_mid +clean +stages=2 +action_cycle=500 +seed=41))
 $(eval $(call tb_test,bypass1,reset_mid_s3,$(CASES_OUT)/rv32/calls.elf,+test=reset_mid +clean +stages=3 +action_cycle=300 +seed=42))
-$(eval $(call tb_test,default,freeze_s3,$(TB_ELF_BRANCHY),+test=freeze +stages=3 +mode=0008067F +irq_enable=7 +faults=wrong_target@100 +seed=51))
-$(eval $(call tb_test,small,freeze_s2,$(CASES_OUT)/rv32/load_use.elf,+test=freeze +stages=2 +mode=0000047F +irq_enable=5 +faults=spurious_wb@80 +seed=52))
+$(eval $(call tb_test,default,freeze_s3,$(TB_ELF_BRANCHY),+test=freeze +stages=3 +mode=0008067F +irq_enable=7 +faults=wrong_target@100 \
+  +frozen_faults=misdirected_wb@0+misdirected_fetch@0 +seed=51))
+$(eval $(call tb_test,small,freeze_s2,$(CASES_OUT)/rv32/load_use.elf,+test=freeze +stages=2 +mode=0000047F +irq_enable=5 +faults=spurious_wb@80 \
+  +frozen_faults=misdirected_wb@0+skip_retire@0 +seed=52))
 $(eval $(call tb_test,default,mode_killed_packets_s3,$(CASES_OUT)/rv32/wrong_path.elf,+test=program +clean +stages=3 +mode=0000337F +tready=random +seed=61))
 $(eval $(call tb_test,default,mode_no_viol_records_s2,$(TB_ELF_BRANCHY),+test=program +detect +stages=2 +mode=0000007B +faults=misdirected_fetch@90+skip_retire@400 +seed=62))
 $(eval $(call tb_test,default,extension_after_program_s3,$(CASES_OUT)/rv32/alu_ops.elf,+test=program +clean +stages=3 +tail=70000 +no_poll +seed=63))
@@ -214,12 +221,10 @@ $(eval $(call tb_test,release_large,lost_wb_s3,$(CASES_OUT)/rv64/load_use.elf,+t
 $(eval $(call tb_test,release_large,timebase_bad_step_s3,$(CASES_OUT)/rv64/branch_loops.elf,\
   +test=timebase +clean +ts_base=7FFFFFFFFFFFFF80 +ts_step_at=400 +ts_step=FFFFFFFFFFFFFFFF +ts_clear_race +stages=3 +seed=99))
 
-.PHONY: tb
-tb: $(filter $(RESULTS)/tb/%,$(TEST_RESULTS))
 
-# ---- detection at scale: on every parameter set and both pipelines, long runs (the program
-# repeated) with fault sites drawn over the whole run, hard places among them; each run writes
-# $(RESULTS)/tb/<config>/<test>.detect and tests/tb/detect_table.py sums them up in `make test`.
+# ---- detection at scale: on every parameter set of TB_CONFIGS and both pipelines, long runs (the
+# program repeated) with fault sites drawn over the whole run, hard places among them; each run
+# writes $(RESULTS)/tb/<config>/<test>.detect and tests/tb/detect_table.py sums them up in `make test`.
 TB_SCALE_PLAN   := gap=10:50,hard=20
 TB_SCALE_DONE   :=
 TB_DETECT_FILES :=
@@ -229,7 +234,8 @@ tb_scale_xlen = $(if $(findstring -GXLEN=64,$(TB_PARAMS_$(1))),rv64,rv32)
 # (an overfill needs a full one) at every SB_SIZE; the two-stage core keeps short ones
 tb_scale_sb = $(or $(patsubst -GSB_SIZE=%,%,$(filter -GSB_SIZE=%,$(TB_PARAMS_$(1)))),2)
 tb_scale_lat = $(if $(filter 3,$(2)),$(word $(call tb_scale_sb,$(1)),5 6 7 8 9 10 11 12),$(3))
-# $(call tb_scale,config,name,elf,plusargs,passes): passes chosen for about 10,000 cycles a run
+# $(call tb_scale,config,name,elf,plusargs,passes): passes chosen for about 11,000 cycles a run, so
+# that the table holds at least as many fired faults as release 1.0's (15,570)
 define tb_scale
 TB_SCALE_DONE += $(2)
 TB_DETECT_FILES += $(RESULTS)/tb/$(1)/$(2).detect
@@ -240,16 +246,17 @@ $(foreach config,$(TB_CONFIGS),$(foreach stages,2 3,\
   $(eval $(call tb_scale,$(config),scale_random_s$(stages),\
     $(CASES_OUT)/$(call tb_scale_xlen,$(config))/random_$(call tb_pick,x $(TB_SCALE_DONE),1 2 3 4 5 6 7 8).elf,\
     +stages=$(stages) +mem_lat=$(call tb_scale_lat,$(config),$(stages),$(call tb_pick,x $(TB_SCALE_DONE),2 4 1 3)) \
-    +tready=$(call tb_pick,x $(TB_SCALE_DONE),long random),16)) \
+    +tready=$(call tb_pick,x $(TB_SCALE_DONE),long random),18)) \
   $(eval $(call tb_scale,$(config),scale_calls_s$(stages),$(CASES_OUT)/$(call tb_scale_xlen,$(config))/calls.elf,\
     +stages=$(stages) +mem_lat=$(call tb_scale_lat,$(config),$(stages),3) +tready=long,3)) \
   $(eval $(call tb_scale,$(config),scale_wrong_path_s$(stages),$(CASES_OUT)/$(call tb_scale_xlen,$(config))/wrong_path.elf,\
-    +stages=$(stages) +mem_lat=2 +tready=random,80))))
+    +stages=$(stages) +mem_lat=2 +tready=random,90))))
 # stores and branches behind long load waits fill the three-stage core's scoreboard at any
-# SB_SIZE, so that overfills (and the untracked mode after them) occur on every parameter set
+# SB_SIZE, so that overfills (the spare slots, and the untracked mode after deep ones) occur on
+# every parameter set
 $(foreach config,$(TB_CONFIGS),$(eval $(call tb_scale,$(config),scale_store_fill_s3,\
   $(CASES_OUT)/$(call tb_scale_xlen,$(config))/store_fill.elf,+stages=3 +mem_lat=$(call tb_scale_lat,$(config),3,) \
-  +tready=random,16)))
+  +tready=random,18)))
 # the post-trigger freeze count: one longer than the run, one that ends in FROZEN near its end
 $(eval $(call tb_scale,default,scale_freeze_count_s3,$(CASES_OUT)/rv32/random_3.elf,\
   +stages=3 +mem_lat=3 +mode=FFFF06FF +tready=random,16))
@@ -281,7 +288,7 @@ $(eval $(call tb_test,default,freeze_post_max_s3,$(TB_ELF_BRANCHY),+test=freeze 
   +irq_enable=7 +faults=wrong_target@100 +seed=53))
 # ... and at POST_COUNT 1 on the two-stage core: one more active cycle after the trigger, then FROZEN
 $(eval $(call tb_test,small,freeze_post_one_s2,$(CASES_OUT)/rv32/load_use.elf,+test=freeze +stages=2 +mode=0001047F \
-  +irq_enable=5 +faults=spurious_wb@80 +seed=54))
+  +irq_enable=5 +faults=spurious_wb@80 +frozen_faults=spurious_wb@0 +seed=54))
 # EXTENSION records written while tready is low: a long idle tail after the program under long
 # tready-low phases (three extensions)
 $(eval $(call tb_test,default,extension_tready_long_s3,$(CASES_OUT)/rv32/alu_ops.elf,+test=program +clean +stages=3 \
@@ -290,3 +297,45 @@ $(eval $(call tb_test,default,extension_tready_long_s3,$(CASES_OUT)/rv32/alu_ops
 # destination issues behind it, while the load is in flight and not completing
 $(foreach config,default bypass1 bypass2,$(eval $(call tb_test,$(config),fault_raw_s2,$(TB_FAULT_ELF_raw),\
   +test=program +detect +faults=raw@60 +stages=2 +mem_lat=3 +seed=7)))
+
+# ---- the spare slots: overruns into them with stale writes, orphan and lost writebacks and
+# static targets on their entries, repeated overruns, their exhaustion into the untracked mode;
+# checking while FROZEN (by hand, and faults of the core model armed once FROZEN, above)
+TB_SPARE_SCRIPTS := spare_slots spare_exhaust frozen_checks frozen_capture
+$(foreach script,$(TB_SPARE_SCRIPTS),$(eval $(call tb_test,default,script_$(script),,+test=script +script=$(script) +seed=3)))
+$(foreach script,spare_slots spare_exhaust frozen_checks,$(eval $(call tb_test,small,script_$(script),,+test=script +script=$(script) +seed=5)))
+$(foreach script,spare_slots spare_exhaust,$(eval $(call tb_test,large,script_$(script),,+test=script +script=$(script) +seed=9)))
+$(eval $(call tb_test,misc,script_spare_slots,,+test=script +script=spare_slots +seed=6))
+$(foreach script,spare_slots spare_exhaust frozen_checks,$(eval $(call tb_test,release_large,script_$(script),,+test=script +script=$(script) +seed=97)))
+$(eval $(call tb_test,default_ext,script_frozen_capture,,+test=script +script=frozen_capture +seed=96))
+$(eval $(call tb_test,default,fault_deep_overfill_s3,$(TB_FAULT_ELF_deep_overfill),\
+  +test=program +detect +faults=deep_overfill@60 +stages=3 +mem_lat=3 +seed=7))
+$(eval $(call tb_test,bypass2,fault_deep_overfill_s3,$(TB_FAULT_ELF_deep_overfill),\
+  +test=program +detect +faults=deep_overfill@40 +stages=3 +mem_lat=4 +seed=11))
+$(eval $(call tb_test,release_large,fault_deep_overfill_s3,$(CASES_OUT)/rv64/store_fill.elf,\
+  +test=program +detect +faults=deep_overfill@40+lost_wb@41+misdirected_wb@41 +stages=3 +mem_lat=12 +seed=98))
+
+# ---- SB_SPARE 0, release 1.0's scoreboard up to the first overrun (after it the gap, and OVERRUN
+# on every issue beyond SB_SIZE): the directed programs, the overrun and freeze scripts, the
+# overfills, random injection and fuzz
+$(eval $(call tb_program_sweep,spare0,$(addprefix $(CASES_OUT)/rv32/,store_fill.elf wrong_path.elf mispredict_load_use.elf load_use.elf)))
+$(foreach script,store_branch_fill spare_exhaust lost_wb frozen_checks trig_frozen,\
+  $(eval $(call tb_test,spare0,script_$(script),,+test=script +script=$(script) +seed=3)))
+$(foreach kind,sb_overfill deep_overfill,$(eval $(call tb_test,spare0,fault_$(kind)_s3,$(TB_FAULT_ELF_$(kind)),\
+  +test=program +detect +faults=$(kind)@60 +stages=3 +mem_lat=3 +seed=7)))
+$(eval $(call tb_test,spare0,freeze_s3,$(TB_ELF_BRANCHY),+test=freeze +stages=3 +mode=0008067F +irq_enable=7 +faults=wrong_target@100 \
+  +frozen_faults=misdirected_wb@0 +seed=55))
+$(foreach stages,2 3,$(eval $(call tb_test,spare0,inject_store_fill_s$(stages),$(CASES_OUT)/rv32/store_fill.elf,\
+  +test=program +random_faults=20 +stages=$(stages) +mem_lat=6 +seed=$(words $(TEST_RESULTS)) +tready=random)))
+$(foreach seed,19 20,$(eval $(call tb_test,spare0,fuzz_$(seed),,+test=script +script=fuzz +seed=$(seed) +register_ops +session_ops +reset_ops +bus_pipelined)))
+
+# ---- the gap: tracking resumed behind it (a lost writeback and an orphan on entries stored behind
+# it), the fallback on a second exhaustion, the gap at the head with a stale memory write; at every
+# SB_SIZE and SB_SPARE of the sets, SB_SPARE 0 included (last, so that the seeds of the runs above
+# stay)
+$(foreach config,default small large misc release_large spare0,\
+  $(eval $(call tb_test,$(config),script_spare_gap,,+test=script +script=spare_gap +seed=3)))
+
+# every top-level run of this file (the detection table over them: detect-table)
+.PHONY: tb
+tb: $(filter-out $(TB_DETECT_TABLE),$(filter $(RESULTS)/tb/%,$(TEST_RESULTS)))

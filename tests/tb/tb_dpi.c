@@ -30,14 +30,14 @@ void tb_script_request_length(int cycles) { script_length_request = cycles; }
 static const char *const fault_names[FAULT_KIND_COUNT] = {
     "none", "raw", "stale_reg", "stale_mem", "late_fetch", "misdirected_fetch",
     "skip_retire", "wrong_target", "spurious_wb", "misdirected_wb", "sb_overfill", "dup_retire",
-    "lost_wb", "late_fetch_1"
+    "lost_wb", "late_fetch_1", "deep_overfill"
 };
 
 /* ---- setup ------------------------------------------------------------------------------ */
 
 int tb_setup(const char *elf, const char *script, int xlen, int nregs, int sb_size, int epoch_w,
              int bypass, int redirect_lat, int tdata_width, int fifo_depth, int ext_timebase,
-             int stages, int mem_lat, int seed)
+             int sb_spare, int stages, int mem_lat, int seed)
 {
     memset(&g, 0, sizeof g);
     g.params.xlen = xlen;
@@ -49,6 +49,7 @@ int tb_setup(const char *elf, const char *script, int xlen, int nregs, int sb_si
     g.params.tdata_width = tdata_width;
     g.params.fifo_depth = fifo_depth;
     g.params.ext_timebase = ext_timebase;
+    g.params.sb_spare = sb_spare;
     if (monref_init(&g.params) != 0) {
         snprintf(g.error, sizeof g.error, "illegal parameter set for the reference");
         return -1;
@@ -61,6 +62,7 @@ int tb_setup(const char *elf, const char *script, int xlen, int nregs, int sb_si
         cfg.bypass = bypass;
         cfg.redirect_lat = redirect_lat;
         cfg.sb_size = sb_size;
+        cfg.sb_spare = sb_spare;
         cfg.epoch_w = epoch_w;
         cfg.mem_lat_max = mem_lat;
         cfg.seed = (uint32_t)seed;
@@ -75,6 +77,7 @@ int tb_setup(const char *elf, const char *script, int xlen, int nregs, int sb_si
         script_config_t sc;
         sc.fifo_depth = fifo_depth;
         sc.sb_size = sb_size;
+        sc.sb_spare = sb_spare;
         sc.redirect_lat = redirect_lat;
         sc.epoch_w = epoch_w;
         sc.xlen = xlen;
@@ -271,6 +274,8 @@ long long tb_ref_info(int index)
     case 23: return i->ts_step_err;
     case 24: return (long long)i->cycle_count;
     case 25: return i->ts_clear_kept;
+    case 26: return i->tracing;
+    case 27: return i->raw_paused;
     default: return 0;
     }
 }
@@ -358,6 +363,8 @@ long long tb_fault_field(int index, int field)
     switch (field) {
     case 0:  return f->kind;
     case 1:  return f->class_bit;
+    case 3:  return (long long)f->pc;
+    case 4:  return f->situation;
     default: return (long long)f->pin_cycle;
     }
 }

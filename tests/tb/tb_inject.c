@@ -15,7 +15,8 @@
 #define FIXED_LIMIT     64      /* fixed faults of one schedule */
 #define ARMED_CAP       24      /* armed faults waiting for a place, at most */
 #define FIRST_CYCLES    8       /* capture cycles after the arming cycle counted as its first cycles */
-#define FOLLOW_UNTRACKED 2      /* faults armed right after an overfill, to land in the untracked mode */
+#define FOLLOW_OVERFILL 2       /* faults armed right after an overfill, to land on spare-slot entries
+                                   (or, after a deep overfill, while its gap is open) */
 #define MODE_FREEZE_EN  (1u << 10)
 /* the random part of a fault count: one fault at a time, the next armed a gap after the last
    one fired, or another one once the armed one has had no chance for a while */
@@ -29,7 +30,8 @@
 #define PLAN_STALE      60
 
 /* situation of a capture cycle, from the reference */
-enum { H_ACTIVE = 1, H_ARMING = 2, H_UNTRACKED = 4, H_DROPS = 8, H_TREADY_LOW = 16, H_FREEZE_COUNT = 32 };
+enum { H_ACTIVE = 1, H_ARMING = 2, H_UNTRACKED = 4, H_DROPS = 8, H_TREADY_LOW = 16, H_FREEZE_COUNT = 32,
+       H_RAW_PAUSED = 64 };
 
 typedef struct {
     uint8_t flags;
@@ -38,7 +40,7 @@ typedef struct {
     uint8_t classes;   /* masked class vector */
 } cycle_sit_t;
 
-enum { HARD_BACK_TO_BACK, HARD_PAIR, HARD_UNTRACKED, HARD_COUNT };
+enum { HARD_BACK_TO_BACK, HARD_PAIR, HARD_SPARE, HARD_UNTRACKED, HARD_COUNT };
 
 typedef struct {
     int      kind;
@@ -73,7 +75,6 @@ static struct {
     size_t       hist_size;
     long long    last_cycle;      /* the last cycle observed, -1 before the first */
     long long    freeze_last;     /* last cycle of the running freeze count, -1 if none */
-    long long    frozen_at;       /* first frozen cycle of the session, -1 if none */
     long long    trigger_at;
     /* the schedule */
     fixed_fault_t fixed[FIXED_LIMIT];
@@ -85,6 +86,7 @@ static struct {
     int          seen_records;
     int          raw_held;        /* two-stage RAW faults drawn, waiting unarmed for their place */
     int          follow;
+    int          follow_untracked;  /* the faults to follow wait for the untracked mode, not RAW paused */
     int          drop_episode;
     /* detection notes from the testbench */
     long long   *note_at;
@@ -118,13 +120,14 @@ static int class_of_kind(int kind)
 {
     static const int classes[FAULT_KIND_COUNT] = {
         -1, CLASS_RAW, CLASS_STALE_REG, CLASS_STALE_MEM, CLASS_REDIRECT, CLASS_REDIRECT, CLASS_PCSEQ,
-        CLASS_PCSEQ, CLASS_ORPHAN, CLASS_ORPHAN, CLASS_OVERRUN, CLASS_OVERRUN, CLASS_LOST_WB, CLASS_REDIRECT
+        CLASS_PCSEQ, CLASS_ORPHAN, CLASS_ORPHAN, CLASS_OVERRUN, CLASS_OVERRUN, CLASS_LOST_WB, CLASS_REDIRECT,
+        CLASS_OVERRUN
     };
     return classes[kind];
 }
 
 /* The kinds a random part draws from. A two-stage core never fills its scoreboard, so it has no
-   overfill. Its RAW fault is an instruction reading a waiting load's destination that issues
+   overfill, deep or not. Its RAW fault is an instruction reading a waiting load's destination that issues
    behind it, while the load is in flight and not completing: the model can do that only with a
    free slot (SB_SIZE >= 2) and load waits that can last two cycles (mem_lat >= 2). The load is
    then a stored entry that does not complete in the issue cycle, which blocks at every BYPASS
@@ -136,7 +139,7 @@ static void set_mix(random_part_t *part, int with_raw_s2)
 {
     part->nkinds = 0;
     for (int k = 1; k < FAULT_KIND_COUNT; k++) {
-        if (inj.stages == 2 && k == FAULT_SB_OVERFILL)
+        if (inj.stages == 2 && (k == FAULT_SB_OVERFILL || k == FAULT_SB_DEEP_OVERFILL))
             continue;
         if (inj.stages == 2 && k == FAULT_SKIP_RAW_STALL &&
             !(with_raw_s2 && inj.params.sb_size >= 2 && inj.mem_lat >= 2))
@@ -156,7 +159,6 @@ void inject_setup(const monref_params_t *params, int stages, int mem_lat, int se
     inj.mem_lat = mem_lat;
     inj.seed = seed;
     inj.freeze_last = -1;
-    inj.frozen_at = -1;
     inj.trigger_at = -1;
     inj.last_cycle = -1;
 }
@@ -256,7 +258,7 @@ int tb_inject_plan(const char *plan, int mode, const char *detect_path)
 static void arm_hard_place(uint64_t now)
 {
     int place = (int)(rnd() % HARD_COUNT);
-    if (place == HARD_UNTRACKED && inj.stages == 2)
+    if ((place == HARD_SPARE || place == HARD_UNTRACKED) && inj.stages == 2)
         place = HARD_PAIR;
     switch (place) {
     case HARD_BACK_TO_BACK: {
@@ -276,8 +278,11 @@ static void arm_hard_place(uint64_t now)
         core_arm_fault_at((fault_kind_t)second, now, FAULT_PLACE_WITH_OTHER);
         break;
     }
-    default:
+    case HARD_SPARE:
         core_arm_fault(FAULT_SB_OVERFILL, now);
+        break;
+    default:
+        core_arm_fault(FAULT_SB_DEEP_OVERFILL, now);
         break;
     }
 }
@@ -301,9 +306,10 @@ static void arm_random(random_part_t *part, uint64_t now)
     if (part->left == 0)
         return;
     if (part->situation) {
-        /* hard places that come from the situation: right after an overfill (the untracked
-           mode), and once in each stretch with drops waiting and tready low */
-        if (inj.follow > 0 && core_untracked()) {
+        /* hard places that come from the situation: right after an overfill (entries in the
+           spare slots with RAW paused) or a deep overfill (its gap open), and once in each
+           stretch with drops waiting and tready low */
+        if (inj.follow > 0 && (inj.follow_untracked ? core_untracked() : core_raw_paused())) {
             while (inj.follow > 0) {
                 arm_drawn(random_kind(), now);
                 inj.follow--;
@@ -348,8 +354,11 @@ void inject_tick(void)
         return;
     records = core_fault_count();
     for (int i = inj.seen_records; i < records; i++) {
-        if (part->situation && core_fault(i)->kind == FAULT_SB_OVERFILL)
-            inj.follow = FOLLOW_UNTRACKED;
+        if (part->situation && (core_fault(i)->kind == FAULT_SB_OVERFILL ||
+                                core_fault(i)->kind == FAULT_SB_DEEP_OVERFILL)) {
+            inj.follow = FOLLOW_OVERFILL;
+            inj.follow_untracked = core_fault(i)->kind == FAULT_SB_DEEP_OVERFILL;
+        }
         inj.next_at = now + (uint64_t)rnd_range(part->gap_lo, part->gap_hi);
     }
     inj.seen_records = records;
@@ -385,19 +394,16 @@ void inject_observe(const monref_info_t *info, int tready)
     inj.last_cycle = (long long)cycle;
     if (info->arming) {
         inj.freeze_last = -1;
-        inj.frozen_at = -1;
         inj.trigger_at = -1;
     }
     sit->flags = (uint8_t)((info->active ? H_ACTIVE : 0) | (info->arming ? H_ARMING : 0) |
                            (info->untracked ? H_UNTRACKED : 0) | (info->drops_waiting ? H_DROPS : 0) |
-                           (tready ? 0 : H_TREADY_LOW));
+                           (tready ? 0 : H_TREADY_LOW) | (info->raw_paused ? H_RAW_PAUSED : 0));
     if (info->active && inj.freeze_last >= 0 && (long long)cycle <= inj.freeze_last)
         sit->flags |= H_FREEZE_COUNT;
     sit->state = (uint8_t)info->state;
     sit->raw = info->raw_classes;
     sit->classes = info->classes;
-    if (info->state == 3 && inj.frozen_at < 0)
-        inj.frozen_at = (long long)cycle + 1;
     /* the trigger output pulses in the cycle after the trigger's capture cycle */
     monref_outputs(&out);
     if (out.trigger && info->active) {
@@ -459,7 +465,7 @@ static const cycle_sit_t *sit_at(long long cycle)
 
 static void places_of(const fault_record_t *rec, long long capture, char *out, size_t size)
 {
-    const cycle_sit_t *sit = sit_at(capture);
+    const cycle_sit_t *sit = sit_at(capture), *before = sit_at(capture - 1);
     size_t used = 0;
 #define PLACE(name) used += (size_t)snprintf(out + used, used < size ? size - used : 0, "%s%s", used ? "," : "", name)
     out[0] = '\0';
@@ -472,8 +478,11 @@ static void places_of(const fault_record_t *rec, long long capture, char *out, s
                     PLACE("after_arming");
                     break;
                 }
-        if (!(sit->flags & H_ACTIVE))
-            PLACE(sit->state == 3 ? "frozen" : "inactive");
+        /* the state in the capture cycle is the one the previous cycle left */
+        if (before != NULL && before->state == 3)
+            PLACE("frozen");
+        else if (!(sit->flags & H_ACTIVE))
+            PLACE("inactive");
         if ((sit->flags & H_DROPS) && (sit->flags & H_TREADY_LOW))
             PLACE("drops_tready_low");
         if (sit->flags & H_FREEZE_COUNT)
@@ -481,6 +490,10 @@ static void places_of(const fault_record_t *rec, long long capture, char *out, s
     }
     if (rec->situation & (FAULT_AT_UNTRACKED_MODE | FAULT_AT_UNTRACKED_INSTR))
         PLACE("untracked");
+    else if (rec->situation & FAULT_AT_SPARE_INSTR)
+        PLACE("spare_slot");
+    else if (rec->situation & FAULT_AT_RAW_PAUSED)
+        PLACE("raw_paused");
     if (rec->situation & FAULT_AT_BACK_TO_BACK)
         PLACE(inj.params.epoch_w == 1 ? "back_to_back_epoch_alias" : "back_to_back");
     if (rec->situation & FAULT_AT_WITH_OTHER)
@@ -492,89 +505,105 @@ static void places_of(const fault_record_t *rec, long long capture, char *out, s
 #undef PLACE
 }
 
-/* Why the specification leaves a fault unseen, from the ground truth (the model's state at
-   the fault) and the reference's situation in the capture cycle; else UNEXPLAINED. */
-static void reason_of(const fault_record_t *rec, long long capture, char *out, size_t size)
+/* Why the specification leaves a fault unseen, from the ground truth (the model's state at the
+   fault) and the reference's situation in the capture cycle, with the blind window it falls in:
+   untracked_mode, raw_paused, frozen, inactive, masked, unknown_instr, or unexplained (the reason
+   then starts with UNEXPLAINED). */
+static const char *reason_of(const fault_record_t *rec, long long capture, char *out, size_t size)
 {
     const cycle_sit_t *sit = sit_at(capture), *before;
     int untracked_mode = (rec->situation & FAULT_AT_UNTRACKED_MODE) != 0;
     int untracked_instr = (rec->situation & FAULT_AT_UNTRACKED_INSTR) != 0;
+    int raw_paused = (rec->situation & FAULT_AT_RAW_PAUSED) != 0;
     core_decoded_t dec;
     char raised[64];
     core_decode(rec->instr, inj.params.xlen, &dec);
     if (sit == NULL) {
-        snprintf(out, size, "capture cycle %lld outside the recorded run", capture);
-        return;
+        snprintf(out, size, "UNEXPLAINED: capture cycle %lld outside the recorded run", capture);
+        return "unexplained";
     }
     class_list(raised, sizeof raised, sit->raw);
+    before = sit_at(capture - 1);
     if (!(sit->flags & H_ACTIVE)) {
-        if (sit->state == 3 || (inj.frozen_at >= 0 && capture >= inj.frozen_at))
-            snprintf(out, size, "monitor frozen: the freeze count after the trigger of cycle %lld ended", inj.trigger_at);
-        else if (sit->state == 1)
+        if (before != NULL && before->state == 3) {
+            snprintf(out, size, "monitor frozen and not checking in the capture cycle (trigger of cycle %lld)",
+                     inj.trigger_at);
+            return "frozen";
+        }
+        if (before != NULL && before->state == 1)
             snprintf(out, size, "monitor not armed yet (waiting for pipe_empty)");
         else
             snprintf(out, size, "monitor off in the capture cycle");
-        return;
+        return "inactive";
     }
     if (sit->raw & ~sit->classes & (1u << rec->class_bit)) {
         snprintf(out, size, "class masked by MODE.CLASS_EN");
-        return;
+        return "masked";
     }
-    /* an untracked instruction exists only in the untracked mode, which ends only at the end of
-       a cycle: the reference must show the mode on at the start of the capture cycle too */
-    before = sit_at(capture - 1);
+    /* the untracked mode and the RAW pause end only at the end of a cycle: the reference must
+       show them on at the start of the capture cycle too */
     if ((untracked_mode || untracked_instr) && (before == NULL || !(before->flags & H_UNTRACKED))) {
         snprintf(out, size, "UNEXPLAINED: the model counts the untracked mode on, the reference does not (raised %s)",
                  raised);
-        return;
+        return "unexplained";
+    }
+    if (raw_paused && (before == NULL || !(before->flags & H_RAW_PAUSED))) {
+        snprintf(out, size, "UNEXPLAINED: the model counts RAW paused, the reference does not (raised %s)", raised);
+        return "unexplained";
     }
     switch (rec->kind) {
     case FAULT_SKIP_RAW_STALL:
         if (untracked_mode) {
-            snprintf(out, size, "RAW search paused: untracked mode on at the start of the cycle");
-            return;
+            snprintf(out, size, "RAW search paused: a gap open or the fallback at the start of the cycle");
+            return "untracked_mode";
+        }
+        if (raw_paused) {
+            snprintf(out, size, "RAW search paused: an overrun not yet drained at the start of the cycle");
+            return "raw_paused";
         }
         break;
     case FAULT_SB_OVERFILL:
+    case FAULT_SB_DEEP_OVERFILL:
         if (untracked_mode) {
             snprintf(out, size, "issue into a full scoreboard while the untracked mode is on: no new overrun");
-            return;
+            return "untracked_mode";
         }
         break;
     case FAULT_LOST_WB:
         if (untracked_instr) {
-            snprintf(out, size, "lost write of an untracked completion: its destination is unknown");
-            return;
+            snprintf(out, size, "lost write of an untracked completion (gap or fallback): its destination is unknown");
+            return "untracked_mode";
         }
         break;
     case FAULT_MISDIRECTED_WB:
         if (untracked_instr) {
             snprintf(out, size, "writeback with an untracked completion is accepted");
-            return;
+            return "untracked_mode";
         }
         break;
     case FAULT_WRONG_PATH_WB:
         if (untracked_instr) {
             snprintf(out, size, "wrong-path completion is untracked: taken as right-path, stale write not checked");
-            return;
+            return "untracked_mode";
         }
         break;
     case FAULT_WRONG_PATH_STORE:
         if (untracked_instr) {
-            snprintf(out, size, "oldest in-flight instruction untracked: stale memory write not checked");
-            return;
+            snprintf(out, size, "oldest in-flight instruction untracked (the gap at the head, or the fallback's): "
+                                "stale memory write not checked");
+            return "untracked_mode";
         }
         break;
     case FAULT_SKIP_RETIRE:
         if (untracked_instr) {
             snprintf(out, size, "killed untracked completion: not a retire, the PC sequence does not see it");
-            return;
+            return "untracked_mode";
         }
         break;
     case FAULT_WRONG_TARGET:
         if (untracked_instr) {
             snprintf(out, size, "untracked redirect: its static target is not checked (raised %s)", raised);
-            return;
+            return "untracked_mode";
         }
         break;
     default:
@@ -584,10 +613,11 @@ static void reason_of(const fault_record_t *rec, long long capture, char *out, s
         (dec.rd >= inj.params.nregs || dec.rs1 >= inj.params.nregs || dec.rs2 >= inj.params.nregs)) {
         snprintf(out, size, "register index at or above NREGS %d: the instruction is unknown to the monitor",
                  inj.params.nregs);
-        return;
+        return "unknown_instr";
     }
     snprintf(out, size, "UNEXPLAINED: the situation leaves %s to be raised (reference raised %s)",
              class_name(rec->class_bit), raised);
+    return "unexplained";
 }
 
 int tb_detect_write(const char *path)
@@ -596,12 +626,14 @@ int tb_detect_write(const char *path)
     int total = core_fault_count(), detected = 0;
     if (file == NULL)
         return -1;
-    fprintf(file, "detect v2 faults=%d stages=%d\n", total, inj.stages);
+    fprintf(file, "detect v3 faults=%d stages=%d sb_size=%d sb_spare=%d\n", total, inj.stages, inj.params.sb_size,
+            inj.params.sb_spare);
     for (int i = 0; i < total; i++) {
         const fault_record_t *rec = core_fault(i);
         long long at = i < inj.note_room ? inj.note_at[i] : -2;
         long long seen = i < inj.note_room ? inj.note_seen[i] : -2;
         char places[160], reason[200];
+        const char *blind = "-";
         if (at == -2) {
             fclose(file);
             return -1;
@@ -611,11 +643,11 @@ int tb_detect_write(const char *path)
             detected++;
             snprintf(reason, sizeof reason, "-");
         } else {
-            reason_of(rec, at + 1, reason, sizeof reason);
+            blind = reason_of(rec, at + 1, reason, sizeof reason);
         }
-        fprintf(file, "fault %d kind=%s class=%s pin=%llu cycle=%lld detected=%lld pc=0x%llx places=%s reason=%s\n", i,
-                tb_fault_name(rec->kind), class_name(rec->class_bit), (unsigned long long)rec->pin_cycle, at, seen,
-                (unsigned long long)rec->pc, places, reason);
+        fprintf(file, "fault %d kind=%s class=%s pin=%llu cycle=%lld detected=%lld pc=0x%llx places=%s blind=%s reason=%s\n",
+                i, tb_fault_name(rec->kind), class_name(rec->class_bit), (unsigned long long)rec->pin_cycle, at, seen,
+                (unsigned long long)rec->pc, places, blind, reason);
     }
     fprintf(file, "end fired=%d detected=%d\n", total, detected);
     return fclose(file) == 0 ? 0 : -1;

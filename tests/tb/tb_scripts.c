@@ -1,7 +1,7 @@
 /* Directed tap scripts: pin sequences written by hand for the specification's corner cases
    (load-use after a misprediction, a scoreboard of stores and branches, x0, delta saturation
-   with overflow, stream capacity, extension records, lost writebacks, the cross-trigger),
-   with hand-derived expectations. */
+   with overflow, stream capacity, extension records, lost writebacks, the cross-trigger, the
+   spare slots, their exhaustion and the gap, checking in FROZEN), with hand-derived expectations. */
 #include "tb_scripts.h"
 
 #include <stdlib.h>
@@ -15,9 +15,20 @@
 #define HOLD_CYCLES  40          /* long enough for an AXI4-Lite STATUS read with random delays */
 
 enum {
-    CL_RAW = 1 << CLASS_RAW, CL_PCSEQ = 1 << CLASS_PCSEQ, CL_ORPHAN = 1 << CLASS_ORPHAN,
-    CL_OVERRUN = 1 << CLASS_OVERRUN, CL_LOST_WB = 1 << CLASS_LOST_WB
+    CL_RAW = 1 << CLASS_RAW, CL_STALE_REG = 1 << CLASS_STALE_REG, CL_STALE_MEM = 1 << CLASS_STALE_MEM,
+    CL_PCSEQ = 1 << CLASS_PCSEQ, CL_ORPHAN = 1 << CLASS_ORPHAN, CL_OVERRUN = 1 << CLASS_OVERRUN,
+    CL_LOST_WB = 1 << CLASS_LOST_WB
 };
+
+/* STATUS fields */
+#define S_ARMED       0x02u
+#define S_FROZEN      0x03u
+#define S_RAW_PAUSED  (1u << 2)
+#define S_OVERRUN     (1u << 3)
+#define S_CAPTURE     (1u << 5)
+#define S_UNTRACKED   (1u << 7)
+#define S_INFLIGHT(n) ((uint32_t)(n) << 16)
+#define S_CHECKED     0x00ff00bfu     /* STATE to UNTRACKED and INFLIGHT; not TS_STEP nor the FIFO level */
 
 /* Register offsets the checkpoints read. */
 #define R_STATUS      0x018u
@@ -26,7 +37,9 @@ enum {
 #define R_CAP_INSTR   0x040u
 #define R_CAP_CLASS   0x044u
 #define R_STICKY      0x050u
+#define R_COUNT5      0x074u
 #define R_COUNT7      0x07Cu
+#define R_RETIRED_LO  0x088u
 
 /* MODE fields */
 #define M_CLASS_EN_ALL  0xFFu
@@ -280,23 +293,27 @@ static int build_loaduse_mispredict(void)
     return 0;
 }
 
-/* A scoreboard filled by stores and branches (no destinations), one issue too many, the
-   untracked mode with RAW paused, its end, and a full scoreboard that frees a slot in the
-   same cycle as an issue. */
+/* A scoreboard filled by stores and branches (no destinations), two issues too many (each an
+   overrun; RAW paused from the first; in the spare slots, or in the untracked mode once they
+   are full), the end of the pause, and a full scoreboard that frees a slot in the same cycle
+   as an issue. */
 static int build_store_branch_fill(void)
 {
-    int size = s.cfg.sb_size;
+    int size = s.cfg.sb_size, spare = s.cfg.sb_spare;
     int i = 1, hold_end, pin;
     uint64_t pc = PC0;
     at(0);
     for (int k = 0; k < size; k++, i++, pc += 4)
         issue(i, pc, (k & 1) ? BEQ(1, 2, 8) : SW(1, 2, 4 * k), 0);
-    issue(i, pc, ADDI(3, 1, 1), 0);                 /* overrun */
+    issue(i, pc, ADDI(3, 1, 1), 0);                 /* overrun: a spare slot, or untracked at SB_SPARE 0 */
     expect(i, CL_OVERRUN);
     i++; pc += 4;
-    issue(i, pc, ADD(4, 3, 3), 0);                  /* untracked, RAW paused */
+    issue(i, pc, ADD(4, 3, 3), 0);                  /* overrun again; RAW paused: x3 not searched */
+    expect(i, CL_OVERRUN);
     i++; pc += 4;
-    checkpoint(i + 5, 0x00ff003fu, 0x02u | 1u << 2 | 1u << 3 | 1u << 5 | (uint32_t)(size + 2) << 16);
+    /* both overruns find a slot with two spare slots; one spare slot leaves the second untracked */
+    checkpoint(i + 5, S_CHECKED, S_ARMED | S_RAW_PAUSED | S_OVERRUN | S_CAPTURE |
+                                     (spare < 2 ? S_UNTRACKED : 0u) | S_INFLIGHT(size + 2));
     hold_end = i + HOLD_CYCLES;
     i = hold_end;
     for (int k = 0; k < size; k++, i++) {
@@ -304,13 +321,13 @@ static int build_store_branch_fill(void)
         if (!(k & 1))
             dmem(i, 1);
     }
-    fire(i, 0, 0, 0);                               /* untracked completions: writebacks accepted */
-    writeback(i, 3, 1);
+    fire(i, 0, 0, 0);                               /* spare-slot or untracked completions, each with */
+    writeback(i, 3, 1);                             /* its own write */
     i++;
     fire(i, 0, 0, 0);
     writeback(i, 4, 2);
     i++;
-    checkpoint(i + 5, 0x00ff003fu, 0x02u | 1u << 3 | 1u << 5);
+    checkpoint(i + 5, S_CHECKED, S_ARMED | S_OVERRUN | S_CAPTURE);
     i += HOLD_CYCLES;
     /* RAW checking is back */
     issue(i, pc, LW(5, 1, 0), 0);
@@ -561,16 +578,20 @@ static int build_lost_wb(void)
     pc = target;
     retire_now_epoch(21, pc, 0x21, e1);
     pc += 4;
-    /* untracked completions are not checked: fill the scoreboard with stores, overrun with a
-       writer, complete everything without writes */
+    /* untracked completions are not checked: fill all SB_SIZE + SB_SPARE slots with stores
+       (each beyond SB_SIZE an overrun), overrun into the untracked mode with a writer,
+       complete everything without writes */
     i = 23;
-    for (int k = 0; k < size; k++, i++, pc += 4)
+    for (int k = 0; k < size + s.cfg.sb_spare; k++, i++, pc += 4) {
         issue(i, pc, SW(1, 2, 4 * k), e1);
+        if (k >= size)
+            expect(i, CL_OVERRUN);
+    }
     issue(i, pc, ADDI(7, 0, 7), e1);
     expect(i, CL_OVERRUN);
     i++;
     pc += 4;
-    for (int k = 0; k <= size; k++, i++)
+    for (int k = 0; k <= size + s.cfg.sb_spare; k++, i++)
         fire(i, 0, 0, 0);
     i += 2;
     retire_now_epoch(i, pc, 0x77, e1);
@@ -582,8 +603,8 @@ static int build_lost_wb(void)
     checkpoint_at(i + 8, R_COUNT7, 0xffffffffu, 2);
     at(i + 8 + 6 * HOLD_CYCLES);
     /* completions without kill: ADDI x1, LW, ADD, ADDI x1, ADDI x2, BEQ, the wrong-path ADDI
-       x4 (a RETIRE record too), ADDI, size stores, the untracked ADDI x7, ADDI */
-    figure("retire_records", 10 + size);
+       x4 (a RETIRE record too), ADDI, size + spare stores, the untracked ADDI x7, ADDI */
+    figure("retire_records", 10 + size + s.cfg.sb_spare);
     return 0;
 }
 
@@ -598,7 +619,7 @@ static int build_trig_freeze(void)
     for (int i = 1; i <= 20; i++, pc += 4)
         retire_now(i, pc, i);
     trig(5);                                   /* capture cycle 6; POST_COUNT 6: FROZEN from 13 */
-    trig(30);                                  /* FROZEN: ignored */
+    trig(30);                                  /* FROZEN: TRIG_IN only (already set) */
     checkpoint_at(40, R_STATUS, 0x23u, 0x03u);
     checkpoint_at(41, R_IRQ_STATUS, 0xfu, 0xcu);
     checkpoint_at(42, R_CAP_CLASS, 0x1ffu, 0);
@@ -643,7 +664,8 @@ static int build_trig_with_violation(void)
     return 0;
 }
 
-/* trig_in in the end cycle of a freeze and while FROZEN is ignored: no TRIG_IN status. */
+/* trig_in in the end cycle of a freeze and while FROZEN sets IRQ_STATUS.TRIG_IN and nothing
+   else: no second freeze, no record, no capture, no trigger. */
 static int build_trig_frozen(void)
 {
     uint64_t pc = PC0;
@@ -661,7 +683,7 @@ static int build_trig_frozen(void)
     trig(13);
     trig(20);
     checkpoint_at(40, R_STATUS, 0x23u, 0x23u);
-    checkpoint_at(41, R_IRQ_STATUS, 0xfu, 0x5u);
+    checkpoint_at(41, R_IRQ_STATUS, 0xfu, 0xdu);
     checkpoint_at(42, R_CAP_CLASS, 0x1ffu, CL_ORPHAN);
     at(42 + 4 * HOLD_CYCLES);
     figure("mode", M_POST(3) | M_TRIG_IN_EN | M_FREEZE_EN | M_VIOL_RECORDS | M_CLASS_EN_ALL);
@@ -744,6 +766,418 @@ static int build_trig_arming(void)
     figure("triggers", 0);
     figure("freeze_end", 16);
     figure("retire_records", 4);               /* pins 11 .. 14: capture cycles 12 .. 15 */
+    return 0;
+}
+
+/* ---- the spare slots ---------------------------------------------------------------------- */
+
+/* SB_SIZE entries, the first with a destination and the rest stores; the next issues overrun
+   into the spare slots. Returns the pc after the last. */
+static uint64_t fill_behind(int *i, uint64_t pc, int dst, int epoch)
+{
+    issue((*i)++, pc, ADDI(dst, 0, dst), epoch);
+    pc += 4;
+    for (int k = 1; k < s.cfg.sb_size; k++, pc += 4)
+        issue((*i)++, pc, SW(1, 2, 4 * k), epoch);
+    return pc;
+}
+
+/* Completes the entries of fill_behind in order (the first with its write, the stores with
+   their memory writes). */
+static void drain_behind(int *i, int dst)
+{
+    fire(*i, 0, 0, 0);
+    writeback((*i)++, dst, (uint64_t)dst);
+    for (int k = 1; k < s.cfg.sb_size; k++) {
+        fire(*i, 0, 0, 0);
+        dmem((*i)++, 1);
+    }
+}
+
+/* Overruns into the spare slots: each issue beyond SB_SIZE is an overrun, the first is still
+   searched for RAW and pauses RAW for the next, and every other check runs on the entries in
+   the spare slots: a lost writeback and a write to another rd; a branch with a wrong static
+   target; a wrong-path spare entry (marked by the redirect of an older one) that writes a
+   register; and one that writes memory. */
+static int build_spare_slots(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int size = s.cfg.sb_size, epoch = 0, i = 1, retires = 0;
+    uint64_t pc = PC0, branch_pc;
+    if (s.cfg.sb_spare < 2)
+        return -1;
+    at(0);
+    /* lost writeback and orphan on spare entries; RAW on the first overrun only */
+    pc = fill_behind(&i, pc, 6, epoch);
+    issue(i, pc, ADDI(3, 6, 1), epoch);                 /* reads x6 of the oldest: RAW too */
+    expect(i++, CL_RAW | CL_OVERRUN);
+    pc += 4;
+    issue(i, pc, ADDI(4, 3, 1), epoch);                 /* reads x3 in a spare slot: RAW paused */
+    expect(i++, CL_OVERRUN);
+    pc += 4;
+    checkpoint(i + 2, S_CHECKED, S_ARMED | S_RAW_PAUSED | S_OVERRUN | S_CAPTURE | S_INFLIGHT(size + 2));
+    i += HOLD_CYCLES;
+    drain_behind(&i, 6);
+    fire(i, 0, 0, 0);                                   /* ADDI x3 without its write */
+    expect(i++, CL_LOST_WB);
+    fire(i, 0, 0, 0);                                   /* ADDI x4 writes x5 */
+    writeback(i, 5, 0x55);
+    expect(i++, CL_ORPHAN);
+    retires += size + 2;
+    checkpoint(i + 2, S_CHECKED, S_ARMED | S_OVERRUN | S_CAPTURE);
+    i += HOLD_CYCLES;
+    /* a spare-slot branch redirects away from its static target; the spare entry behind it is
+       wrong-path from then on and writes a register */
+    pc = fill_behind(&i, pc, 8, epoch);
+    branch_pc = pc;
+    issue(i, pc, BEQ(0, 0, 16), epoch);
+    expect(i++, CL_OVERRUN);
+    issue(i, pc + 4, ADDI(9, 0, 9), epoch);
+    expect(i++, CL_OVERRUN);
+    i += 4;
+    drain_behind(&i, 8);
+    epoch = (epoch + 1) & (int)mask;
+    fire(i, 0, 1, branch_pc + 24);                      /* static target branch_pc + 16 */
+    fetch(i, branch_pc + 24, epoch);
+    expect(i++, CL_PCSEQ);
+    fire(i, 0, 0, 0);                                   /* a wrong-path retire with its write */
+    writeback(i, 9, 0x99);
+    expect(i++, CL_STALE_REG | CL_PCSEQ);
+    retires += size + 2;
+    pc = branch_pc + 24;
+    i += 4;
+    /* a wrong-path spare entry writes memory */
+    pc = fill_behind(&i, pc, 10, epoch);
+    branch_pc = pc;
+    issue(i, pc, BEQ(0, 0, 16), epoch);
+    expect(i++, CL_OVERRUN);
+    issue(i, pc + 4, SW(1, 2, 0), epoch);
+    expect(i++, CL_OVERRUN);
+    i += 4;
+    drain_behind(&i, 10);
+    epoch = (epoch + 1) & (int)mask;
+    fire(i, 0, 1, branch_pc + 16);
+    fetch(i++, branch_pc + 16, epoch);
+    fire(i, 0, 0, 0);
+    dmem(i, 1);
+    expect(i++, CL_STALE_MEM | CL_PCSEQ);
+    retires += size + 2;
+    checkpoint_at(i + 2, R_STICKY, 0x1ffu, CL_RAW | CL_STALE_REG | CL_STALE_MEM | CL_PCSEQ | CL_ORPHAN | CL_OVERRUN |
+                                               CL_LOST_WB);
+    checkpoint(i + 3, S_CHECKED, S_ARMED | S_OVERRUN | S_CAPTURE);
+    at(i + 3 + 3 * HOLD_CYCLES);
+    figure("retire_records", retires);
+    return 0;
+}
+
+/* All SB_SIZE + SB_SPARE slots full. An issue with a completion in its cycle is still stored
+   (an overrun, as it leaves more than SB_SIZE in flight, unless SB_SPARE is 0); the next issue,
+   with no completion, finds every slot full: an overrun that starts the untracked mode
+   (STATUS.UNTRACKED beside RAW_PAUSED), and the one after it an overrun again. Their
+   completions are untracked and not checked; everything ends when the count is zero and RAW is
+   checked again. At SB_SPARE 0 the first issue beyond SB_SIZE starts the mode. */
+static int build_spare_exhaust(void)
+{
+    int size = s.cfg.sb_size, spare = s.cfg.sb_spare, slots = s.cfg.sb_size + s.cfg.sb_spare;
+    int i = 1;
+    uint64_t pc = PC0;
+    at(0);
+    for (int k = 0; k < slots; k++, i++, pc += 4) {
+        issue(i, pc, (k & 1) ? BEQ(1, 2, 8) : SW(1, 2, 4 * k), 0);
+        if (k >= size)
+            expect(i, CL_OVERRUN);
+    }
+    issue(i, pc, ADDI(8, 0, 8), 0);                     /* full, and the oldest store completes */
+    fire(i, 0, 0, 0);
+    dmem(i, 1);
+    if (spare > 0)
+        expect(i, CL_OVERRUN);
+    i++;
+    pc += 4;
+    checkpoint(i + 2, S_CHECKED, S_ARMED | (spare > 0 ? S_RAW_PAUSED | S_OVERRUN | S_CAPTURE : 0u) |
+                                     S_INFLIGHT(slots));
+    i += HOLD_CYCLES;
+    issue(i, pc, ADDI(3, 1, 1), 0);                     /* finds every slot full */
+    expect(i++, CL_OVERRUN);
+    pc += 4;
+    issue(i, pc, ADD(4, 3, 3), 0);                      /* untracked, an overrun again, RAW paused */
+    expect(i++, CL_OVERRUN);
+    pc += 4;
+    checkpoint(i + 2, S_CHECKED, S_ARMED | S_RAW_PAUSED | S_UNTRACKED | S_OVERRUN | S_CAPTURE |
+                                     S_INFLIGHT(slots + 2));
+    i += HOLD_CYCLES;
+    for (int k = 1; k < slots; k++, i++) {
+        fire(i, 0, 0, 0);
+        if (!(k & 1))
+            dmem(i, 1);
+    }
+    fire(i, 0, 0, 0);                                   /* the stored ADDI x8, with its write */
+    writeback(i++, 8, 8);
+    fire(i++, 0, 0, 0);                                 /* untracked ADDI x3 without its write */
+    fire(i, 0, 0, 0);                                   /* untracked ADD x4 writes x9: accepted */
+    writeback(i++, 9, 2);
+    checkpoint(i + 2, S_CHECKED, S_ARMED | S_OVERRUN | S_CAPTURE);
+    i += HOLD_CYCLES;
+    issue(i++, pc, LW(5, 1, 0), 0);
+    pc += 4;
+    issue(i, pc, ADD(6, 5, 0), 0);
+    expect(i++, size == 1 ? CL_RAW | CL_OVERRUN : CL_RAW);
+    dmem(i++, 0);
+    fire(i, 0, 0, 0);
+    writeback(i++, 5, 7);
+    fire(i, 0, 0, 0);
+    writeback(i++, 6, 7);
+    at(i + 10);
+    figure("retire_records", slots + 5);
+    return 0;
+}
+
+/* ---- the gap ------------------------------------------------------------------------------ */
+
+/* All SB_SIZE + SB_SPARE slots stored: an ADDI x6 and stores (each beyond SB_SIZE in flight an
+   overrun). Returns the pc after the last. */
+static uint64_t fill_slots(int *i, uint64_t pc, int epoch)
+{
+    for (int k = 0; k < s.cfg.sb_size + s.cfg.sb_spare; k++, (*i)++, pc += 4) {
+        issue(*i, pc, k == 0 ? ADDI(6, 0, 6) : SW(1, 2, 4 * k), epoch);
+        if (k >= s.cfg.sb_size)
+            expect(*i, CL_OVERRUN);
+    }
+    return pc;
+}
+
+/* Completes the stores of fill_slots from the 'first' one on, each with its memory write. */
+static void drain_stores(int *i, int first)
+{
+    for (int k = first; k < s.cfg.sb_size + s.cfg.sb_spare; k++, (*i)++) {
+        fire(*i, 0, 0, 0);
+        dmem(*i, 1);
+    }
+}
+
+/* The gap. (1) Two issues that find every slot full form a gap (STATUS.UNTRACKED); two issues
+   in the cycles whose completions free a slot are stored behind it, and once the gap has drained
+   (its completions untracked: a missing write and one to another rd accepted) tracking is exact
+   again: a lost writeback and an orphan on those two entries. (2) A gap, an entry stored behind
+   it, then an issue into full slots: the fallback, in which an issue finding a freed slot is not
+   stored either; UNTRACKED stays 1 after the gap count is zero, the entry behind the gap is
+   still checked, the fallback's completions are not, and RAW is checked again after the drain.
+   (3) The gap at the head: its branch redirects (followed, marking the entry behind the gap
+   wrong-path), the next gap instruction's memory write is not checked, the stored wrong-path
+   entry's is. */
+static int build_spare_gap(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int size = s.cfg.sb_size, slots = s.cfg.sb_size + s.cfg.sb_spare;
+    int i = 1, e1 = 1 & (int)mask;
+    uint64_t pc = PC0, branch_pc, target;
+    const uint32_t paused = S_ARMED | S_RAW_PAUSED | S_OVERRUN | S_CAPTURE;
+    if (slots < 2)
+        return -1;                                      /* an older store beside the ADDI */
+    at(0);
+    /* (1) a gap, two entries stored behind it, tracking resumed */
+    pc = fill_slots(&i, pc, 0);
+    issue(i, pc, ADDI(3, 0, 3), 0);                     /* every slot full, no gap: starts one */
+    expect(i++, CL_OVERRUN);
+    pc += 4;
+    issue(i, pc, ADD(4, 3, 3), 0);                      /* no entry younger than the gap: joins it */
+    expect(i++, CL_OVERRUN);
+    pc += 4;
+    checkpoint(i + 2, S_CHECKED, paused | S_UNTRACKED | S_INFLIGHT(slots + 2));
+    i += HOLD_CYCLES;
+    fire(i, 0, 0, 0);                                   /* ADDI x6 frees its slot first: */
+    writeback(i, 6, 6);
+    issue(i, pc, ADDI(5, 0, 5), 0);                     /* stored behind the gap */
+    expect(i++, CL_OVERRUN);
+    pc += 4;
+    fire(i, 0, 0, 0);
+    dmem(i, 1);
+    issue(i, pc, ADDI(7, 0, 7), 0);                     /* stored behind the gap too */
+    expect(i++, CL_OVERRUN);
+    pc += 4;
+    drain_stores(&i, 2);
+    checkpoint(i + 2, S_CHECKED, paused | S_UNTRACKED | S_INFLIGHT(4));
+    i += HOLD_CYCLES;
+    fire(i++, 0, 0, 0);                                 /* untracked ADDI x3 without its write */
+    fire(i, 0, 0, 0);                                   /* untracked ADD x4 writes x9: accepted */
+    writeback(i++, 9, 9);
+    checkpoint(i + 2, S_CHECKED, paused | S_INFLIGHT(2));
+    i += HOLD_CYCLES;
+    fire(i, 0, 0, 0);                                   /* ADDI x5 without its write */
+    expect(i++, CL_LOST_WB);
+    fire(i, 0, 0, 0);                                   /* ADDI x7 writes x8 */
+    writeback(i, 8, 8);
+    expect(i++, CL_ORPHAN);
+    checkpoint(i + 2, S_CHECKED, S_ARMED | S_OVERRUN | S_CAPTURE);
+    i += HOLD_CYCLES;
+    /* (2) a second exhaustion with an entry stored behind the gap: the fallback */
+    pc = fill_slots(&i, pc, 0);
+    issue(i, pc, ADDI(3, 0, 3), 0);                     /* starts a gap */
+    expect(i++, CL_OVERRUN);
+    pc += 4;
+    fire(i, 0, 0, 0);
+    writeback(i, 6, 6);
+    issue(i, pc, ADDI(5, 0, 5), 0);                     /* stored behind the gap */
+    expect(i++, CL_OVERRUN);
+    pc += 4;
+    issue(i, pc, ADDI(10, 0, 10), 0);                   /* slots full, ADDI x5 younger: the fallback */
+    expect(i++, CL_OVERRUN);
+    pc += 4;
+    checkpoint(i + 2, S_CHECKED, paused | S_UNTRACKED | S_INFLIGHT(slots + 2));
+    i += HOLD_CYCLES;
+    fire(i, 0, 0, 0);
+    dmem(i, 1);
+    issue(i, pc, ADDI(11, 0, 11), 0);                   /* a slot freed, but nothing is stored */
+    expect(i++, CL_OVERRUN);
+    pc += 4;
+    drain_stores(&i, 2);
+    fire(i++, 0, 0, 0);                                 /* the gap's ADDI x3, untracked */
+    checkpoint(i + 2, S_CHECKED, paused | S_UNTRACKED | S_INFLIGHT(3));
+    i += HOLD_CYCLES;
+    fire(i, 0, 0, 0);                                   /* ADDI x5 behind the gap, without its write */
+    expect(i++, CL_LOST_WB);
+    fire(i++, 0, 0, 0);                                 /* the fallback's ADDI x10 without its write */
+    fire(i, 0, 0, 0);                                   /* the fallback's ADDI x11 writes x12: accepted */
+    writeback(i++, 12, 12);
+    checkpoint(i + 2, S_CHECKED, S_ARMED | S_OVERRUN | S_CAPTURE);
+    i += HOLD_CYCLES;
+    issue(i++, pc, LW(5, 1, 0), 0);                     /* RAW is checked again */
+    pc += 4;
+    issue(i, pc, ADD(6, 5, 0), 0);
+    expect(i++, size == 1 ? CL_RAW | CL_OVERRUN : CL_RAW);
+    pc += 4;
+    dmem(i++, 0);
+    fire(i, 0, 0, 0);
+    writeback(i++, 5, 7);
+    fire(i, 0, 0, 0);
+    writeback(i++, 6, 7);
+    i += 3;
+    /* (3) the gap at the head and a stale memory write */
+    pc = fill_slots(&i, pc, 0);
+    branch_pc = pc;
+    target = branch_pc + 16;
+    issue(i, pc, BEQ(0, 0, 16), 0);                     /* starts a gap */
+    expect(i++, CL_OVERRUN);
+    issue(i, pc + 4, SW(1, 2, 0), 0);                   /* joins it */
+    expect(i++, CL_OVERRUN);
+    fire(i, 0, 0, 0);
+    writeback(i, 6, 6);
+    issue(i, pc + 8, SW(1, 2, 8), 0);                   /* stored behind the gap */
+    expect(i++, CL_OVERRUN);
+    drain_stores(&i, 1);
+    checkpoint(i + 2, S_CHECKED, paused | S_UNTRACKED | S_INFLIGHT(3));
+    i += HOLD_CYCLES;
+    fire(i, 0, 1, target);                              /* the untracked branch redirects: followed */
+    fetch(i++, target, e1);
+    fire(i, 0, 0, 0);                                   /* the gap at the head writes memory: */
+    dmem(i++, 1);                                       /* not checked */
+    fire(i, 0, 0, 0);                                   /* the stored store, wrong-path since the */
+    dmem(i, 1);                                         /* redirect, writes memory */
+    expect(i++, CL_STALE_MEM | CL_PCSEQ);
+    checkpoint_at(i + 2, R_STICKY, 0x1ffu, CL_RAW | CL_STALE_MEM | CL_PCSEQ | CL_ORPHAN | CL_OVERRUN | CL_LOST_WB);
+    checkpoint_at(i + 3, R_COUNT7, 0xffffffffu, 2);
+    checkpoint(i + 4, S_CHECKED, S_ARMED | S_OVERRUN | S_CAPTURE);
+    at(i + 4 + 4 * HOLD_CYCLES);
+    /* RETIRE records: (1) the slots, ADDI x3, ADD x4, ADDI x5 and x7; (2) the slots, ADDI x3,
+       x5, x10 and x11, LW and ADD; (3) the slots, the branch, both stores */
+    figure("retire_records", 3 * slots + 13);
+    return 0;
+}
+
+/* ---- checking in FROZEN ------------------------------------------------------------------- */
+
+/* The freeze stops the trace, not the checker: after a violation freeze every check goes on in
+   FROZEN (RAW, LOST_WB, ORPHAN, an underrun, a stale write after a redirect), with pulses,
+   sticky bits and counters, RETIRED counting and a cross-trigger setting TRIG_IN; the capture
+   keeps the first violation, no trigger pulses again and no record follows the END. */
+static int build_frozen_checks(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    uint64_t pc = PC0;
+    int retired = 0;
+    if (s.cfg.sb_size + s.cfg.sb_spare < 2)
+        return -1;                             /* the load and its reader both stored */
+    at(0);
+    for (int i = 1; i <= 8; i++) {
+        if (i == 5)
+            continue;
+        retire_now(i, pc, i);
+        pc += 4;
+        retired++;
+    }
+    writeback(5, 3, 0x99);                     /* capture cycle 6; POST_COUNT 3: FROZEN from 10 */
+    expect(5, CL_ORPHAN);
+    retire_now(12, pc, 12);                    /* in FROZEN: counted, not traced */
+    pc += 4;
+    issue(13, pc, LW(5, 1, 0), 0);
+    issue(14, pc + 4, ADD(6, 5, 0), 0);
+    expect(14, s.cfg.sb_size == 1 ? CL_RAW | CL_OVERRUN : CL_RAW);   /* one slot: it also overruns */
+    dmem(15, 0);
+    fire(16, 0, 0, 0);
+    writeback(16, 5, 0x5);
+    fire(17, 0, 0, 0);                         /* ADD x6 without its write */
+    expect(17, CL_LOST_WB);
+    pc += 8;
+    writeback(19, 7, 1);
+    expect(19, CL_ORPHAN);
+    trig(21);
+    fire(23, 0, 0, 0);                         /* nothing in flight: an underrun */
+    expect(23, CL_OVERRUN);
+    issue(25, pc, BEQ(0, 0, 0x40), 0);
+    issue(26, pc + 4, ADDI(11, 0, 11), 0);
+    if (s.cfg.sb_size == 1)
+        expect(26, CL_OVERRUN);
+    fire(27, 0, 1, pc + 0x40);
+    fetch(27, pc + 0x40, 1 & (int)mask);
+    fire(28, 0, 0, 0);                         /* the wrong-path ADDI retires with its write */
+    writeback(28, 11, 0xb);
+    expect(28, CL_STALE_REG | CL_PCSEQ);
+    retired += 1 + 2 + 2;                      /* pin 12, LW, ADD, BEQ, the wrong-path ADDI */
+    checkpoint_at(40, R_STATUS, 0x23u, 0x23u);
+    checkpoint_at(41, R_IRQ_STATUS, 0xfu, 0xdu);
+    checkpoint_at(42, R_CAP_CLASS, 0x1ffu, CL_ORPHAN);
+    checkpoint_at(43, R_CAP_PC_LO, 0xffffffffu, (uint32_t)(PC0 + 16));
+    checkpoint_at(44, R_STICKY, 0x1ffu, CL_RAW | CL_STALE_REG | CL_PCSEQ | CL_ORPHAN | CL_OVERRUN | CL_LOST_WB |
+                                            0x100u);
+    checkpoint_at(45, R_COUNT5, 0xffffffffu, 2);
+    checkpoint_at(46, R_RETIRED_LO, 0xffffffffu, (uint32_t)retired);
+    at(46 + 8 * HOLD_CYCLES);
+    figure("mode", M_POST(3) | M_TRIG_IN_EN | M_FREEZE_EN | M_VIOL_RECORDS | M_CLASS_EN_ALL);
+    figure("irq_enable", 0xf);
+    figure("triggers", 1);
+    figure("freeze_end", 10);
+    figure("retire_records", 7);               /* pins 1..4 and 6..8 */
+    return 0;
+}
+
+/* A freeze from a cross-trigger leaves the capture empty: the first violation in FROZEN is
+   captured, pulses trigger and sets IRQ_STATUS.VIOLATION; a second one changes nothing. */
+static int build_frozen_capture(void)
+{
+    uint64_t pc = PC0;
+    at(0);
+    for (int i = 1; i <= 14; i++) {
+        if (i == 10 || i == 12)
+            continue;
+        retire_now(i, pc, i);
+        pc += 4;
+    }
+    trig(3);                                   /* capture cycle 4; POST_COUNT 2: FROZEN from 7 */
+    writeback(10, 3, 0x99);                    /* no completion: ORPHAN at the expected PC */
+    expect(10, CL_ORPHAN);
+    writeback(12, 4, 0x98);
+    expect(12, CL_ORPHAN);
+    checkpoint_at(40, R_STATUS, 0x23u, 0x23u);
+    checkpoint_at(41, R_IRQ_STATUS, 0xfu, 0xdu);
+    checkpoint_at(42, R_CAP_CLASS, 0x1ffu, CL_ORPHAN);
+    checkpoint_at(43, R_CAP_PC_LO, 0xffffffffu, (uint32_t)(PC0 + 36));
+    checkpoint_at(44, R_CAP_INSTR, 0xffffffffu, 0);
+    at(44 + 6 * HOLD_CYCLES);
+    figure("mode", M_POST(2) | M_TRIG_IN_EN | M_FREEZE_EN | M_VIOL_RECORDS | M_CLASS_EN_ALL);
+    figure("irq_enable", 0xf);
+    figure("triggers", 1);
+    figure("freeze_end", 7);
+    figure("retire_records", 5);               /* pins 1..5: capture cycles 2..6 */
     return 0;
 }
 
@@ -839,7 +1273,8 @@ static int build_fuzz(void)
         fuzz_state = 1;
     for (int i = 0; i < length; i++) {
         tap_pins_t *p = at(i);
-        int issue = inflight < s.cfg.sb_size ? chance(50) : chance(4);
+        int issue = inflight < s.cfg.sb_size ? chance(50) :
+                    inflight <= s.cfg.sb_size + s.cfg.sb_spare ? chance(12) : chance(4);
         int complete = inflight > 0 ? chance(55) : (issue ? chance(30) : chance(2));
         p->pipe_empty = (uint8_t)(chance(90) ? (inflight == 0 && !pending) : chance(50));
         if (chance(pending ? 70 : 50)) {
@@ -951,6 +1386,16 @@ int script_build(const char *name, const script_config_t *cfg)
         rc = build_trig_wait_empty();
     else if (strcmp(name, "trig_arming") == 0)
         rc = build_trig_arming();
+    else if (strcmp(name, "spare_slots") == 0)
+        rc = build_spare_slots();
+    else if (strcmp(name, "spare_exhaust") == 0)
+        rc = build_spare_exhaust();
+    else if (strcmp(name, "spare_gap") == 0)
+        rc = build_spare_gap();
+    else if (strcmp(name, "frozen_checks") == 0)
+        rc = build_frozen_checks();
+    else if (strcmp(name, "frozen_capture") == 0)
+        rc = build_frozen_capture();
     else if (strcmp(name, "fuzz") == 0)
         rc = build_fuzz();
     else

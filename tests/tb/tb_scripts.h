@@ -8,6 +8,7 @@
 typedef struct {
     int fifo_depth;
     int sb_size;
+    int sb_spare;
     int redirect_lat;
     int epoch_w;
     int xlen;

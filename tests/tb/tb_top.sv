@@ -13,7 +13,8 @@ module tb_top #(
     parameter int REDIRECT_LAT = 1,
     parameter int TDATA_WIDTH  = 128,
     parameter int FIFO_DEPTH   = 16,
-    parameter int EXT_TIMEBASE = 0
+    parameter int EXT_TIMEBASE = 0,
+    parameter int SB_SPARE     = 2
 );
 
   // ------------------------------------------------------------------ DPI
@@ -29,6 +30,7 @@ module tb_top #(
     input int tdata_width,
     input int fifo_depth,
     input int ext_timebase,
+    input int sb_spare,
     input int stages,
     input int mem_lat,
     input int seed
@@ -131,8 +133,10 @@ module tb_top #(
   localparam bit [3:0] IRQ_ALL = 4'hF;
   localparam int STATUS_TS_STEP = 6;
   localparam bit [31:0] CTRL_CLEAR_TS_STEP = 32'h8;
+  localparam bit [31:0] VERSION_WORD = 32'h0001_0100;
   localparam bit [31:0] PARAM_WORD = {
-    11'd0,
+    7'd0,
+    4'(SB_SPARE),
     1'(EXT_TIMEBASE),
     6'(FIFO_DEPTH),
     1'(TDATA_WIDTH == 256),
@@ -202,7 +206,8 @@ module tb_top #(
       .REDIRECT_LAT(REDIRECT_LAT),
       .TDATA_WIDTH (TDATA_WIDTH),
       .FIFO_DEPTH  (FIFO_DEPTH),
-      .EXT_TIMEBASE(EXT_TIMEBASE)
+      .EXT_TIMEBASE(EXT_TIMEBASE),
+      .SB_SPARE    (SB_SPARE)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -317,7 +322,8 @@ module tb_top #(
   // history per monitor cycle (for detection, the core cross-check and reports)
   byte unsigned hist_pulse[];
   byte unsigned hist_ref_raw[];
-  byte unsigned hist_ref_flags[];  // [0] active, [1] untracked, [2] masked-out class present
+  // [0] checking-active, [1] untracked mode, [2] masked-out class present, [3] RAW paused
+  byte unsigned hist_ref_flags[];
   byte unsigned hist_pins[];  // [0] fire without kill, [1] fire with kill, [2] pipe_empty
   bit [63:0] hist_ts[];  // ts_value driven in each monitor cycle
 
@@ -919,7 +925,7 @@ module tb_top #(
     if (mon_cycle < hist_ref_raw.size()) begin
       hist_ref_raw[mon_cycle] = 8'(raw);
       hist_ref_flags[mon_cycle] = {
-        5'd0, 1'(raw != classes), 1'(tb_ref_info(10)), 1'(tb_ref_info(0))
+        4'd0, 1'(tb_ref_info(27)), 1'(raw != classes), 1'(tb_ref_info(10)), 1'(tb_ref_info(0))
       };
     end
   endtask
@@ -1154,7 +1160,7 @@ module tb_top #(
     read_value(A_ID, data);
     if (data !== 32'h41505254) $fatal(1, "ID expected 41505254 got %08h", data);
     read_value(A_VERSION, data);
-    if (data !== 32'h00010000) $fatal(1, "VERSION expected 00010000 got %08h", data);
+    if (data !== VERSION_WORD) $fatal(1, "VERSION expected %08h got %08h", VERSION_WORD, data);
     read_value(A_PARAM, data);
     if (data !== PARAM_WORD) $fatal(1, "PARAM expected %08h got %08h", PARAM_WORD, data);
     read_value(A_CTRL, data);
@@ -1327,12 +1333,15 @@ module tb_top #(
         string  reason;
         longint capture = at + 1;
         if (capture < 0 || capture >= hist_ref_flags.size()) reason = "outside the recorded run";
-        else if (!hist_ref_flags[capture][0]) reason = "monitor not active in the capture cycle";
+        else if (!hist_ref_flags[capture][0])
+          reason = "monitor not checking-active in the capture cycle";
         else if (hist_ref_raw[capture][class_bit]) reason = "class masked by MODE.CLASS_EN";
         else if (hist_ref_flags[capture][1])
           reason = $sformatf(
               "untracked mode: the check is paused (raised %s)", class_names(hist_ref_raw[capture])
           );
+        else if (hist_ref_flags[capture][3] && class_bit == 0)
+          reason = "RAW paused after an overrun";
         else
           reason = $sformatf(
               "the pins are no %s violation by the specification (raised %s)",
@@ -1580,9 +1589,13 @@ module tb_top #(
     if (expect_clean) check_clean();
   endtask
 
-  // Post-trigger freeze: one fault, FROZEN, END (freeze), IRQ FROZEN; then disable and re-arm.
+  // Post-trigger freeze: one fault, FROZEN, END (freeze), IRQ FROZEN; with +frozen_faults more
+  // faults armed once FROZEN, each pulsed, made sticky and counted while the capture keeps the
+  // first and no record follows the END; then disable and re-arm.
   task automatic test_freeze();
-    bit [31:0] data;
+    bit [31:0] data, first_class;
+    string frozen_spec;
+    int armed_before, frozen_count;
     pin_source = SRC_IDLE;
     reset_left = 4;
     wait_cycles(6);
@@ -1590,6 +1603,13 @@ module tb_top #(
     pin_source = SRC_CORE;
     if (tb_arm_faults(fault_spec) <= 0) $fatal(1, "the freeze test needs +faults");
     wait_state(ST_FROZEN, 200000, "freeze after the trigger");
+    // faults for FROZEN are armed at once, while the program still runs
+    armed_before = tb_fault_count();
+    frozen_count = 0;
+    if ($value$plusargs("frozen_faults=%s", frozen_spec)) begin
+      frozen_count = tb_arm_faults(frozen_spec);
+      if (frozen_count <= 0) $fatal(1, "bad +frozen_faults specification '%s'", frozen_spec);
+    end
     wait_cycles(10);
     read_value(A_STATUS, data);
     if (data[1:0] !== 2'(ST_FROZEN)) $fatal(1, "STATUS.STATE expected FROZEN got %0d", data[1:0]);
@@ -1597,6 +1617,57 @@ module tb_top #(
     if (data[2:0] !== 3'b101)
       $fatal(1, "IRQ_STATUS expected VIOLATION and FROZEN (101) got %03b", data[2:0]);
     if (irq !== 1'b1) $fatal(1, "irq expected high while VIOLATION and FROZEN are enabled");
+    read_value(A_CAP_CLASS, first_class);
+    if (frozen_count > 0) begin
+      // the checker keeps running in FROZEN
+      bit [31:0] records_before;
+      read_value(A_RECORDS_LO, records_before);
+      for (int waited = 0; tb_fault_count() < armed_before + frozen_count; waited++) begin
+        if (waited > 20000 || tb_core_done())
+          $fatal(1, "cycle %0d: the faults armed in FROZEN did not fire", mon_cycle);
+        @(negedge clk);
+      end
+      wait_cycles(6);
+      if (ref_state != ST_FROZEN) $fatal(1, "cycle %0d: FROZEN left by a fault", mon_cycle);
+      for (int i = armed_before; i < tb_fault_count(); i++) begin
+        int class_bit = int'(tb_fault_field(i, 1));
+        if (!mode_value[class_bit])
+          $fatal(1, "+frozen_faults: class %0d is masked by the test's MODE", class_bit);
+        read_value(A_STICKY, data);
+        if (!data[class_bit])
+          $fatal(
+              1,
+              "STICKY %08h lacks class %0d of fault %0d (%s, core pin cycle %0d, pc %0h, situation %0h, monitor cycle %0d) fired in FROZEN",
+              data,
+              class_bit,
+              i,
+              tb_fault_name(
+                  int'(tb_fault_field(i, 0))
+              ),
+              tb_fault_field(
+                  i, 2
+              ),
+              tb_fault_field(
+                  i, 3
+              ),
+              tb_fault_field(
+                  i, 4
+              ),
+              tb_fault_field(
+                  i, 2
+              ) + core_offset
+          );
+        read_value(12'(A_COUNT0 + 4 * class_bit), data);
+        if (data == 0) $fatal(1, "CLASS_COUNT%0d is 0 after a fault fired in FROZEN", class_bit);
+      end
+      read_value(A_CAP_CLASS, data);
+      if (data !== first_class)
+        $fatal(1, "CAP_CLASS %08h in FROZEN, expected the first capture %08h", data, first_class);
+      read_value(A_RECORDS_LO, data);
+      if (data != records_before)
+        $fatal(1, "%0d records written after the freeze END", data - records_before);
+      $display("%0d faults fired in FROZEN, each pulsed, sticky and counted", frozen_count);
+    end
     write_ok(A_IRQ_STATUS, 32'(IRQ_ALL));
     wait_cycles(3);
     write_ok(A_CTRL, 32'h2);  // leave FROZEN; clear the capture on the way
@@ -2072,6 +2143,7 @@ module tb_top #(
         TDATA_WIDTH,
         FIFO_DEPTH,
         EXT_TIMEBASE,
+        SB_SPARE,
         core_stages,
         mem_latency,
         seed
@@ -2082,8 +2154,9 @@ module tb_top #(
         test_name, elf_path, script_name, core_stages, mem_latency, seed, tready_name, fault_spec,
         random_fault_count);
     $display(
-        "parameters: XLEN %0d NREGS %0d SB_SIZE %0d EPOCH_W %0d BYPASS %0d REDIRECT_LAT %0d TDATA_WIDTH %0d FIFO_DEPTH %0d EXT_TIMEBASE %0d",
-        XLEN, NREGS, SB_SIZE, EPOCH_W, BYPASS, REDIRECT_LAT, TDATA_WIDTH, FIFO_DEPTH, EXT_TIMEBASE);
+        "parameters: XLEN %0d NREGS %0d SB_SIZE %0d EPOCH_W %0d BYPASS %0d REDIRECT_LAT %0d TDATA_WIDTH %0d FIFO_DEPTH %0d EXT_TIMEBASE %0d SB_SPARE %0d",
+        XLEN, NREGS, SB_SIZE, EPOCH_W, BYPASS, REDIRECT_LAT, TDATA_WIDTH, FIFO_DEPTH, EXT_TIMEBASE,
+        SB_SPARE);
     wait_cycles(2);
     reset_left = 0;  // the sequences below set their own reset length
     case (test_name)

@@ -1,8 +1,8 @@
 /* Self-test of the core model: every program on both pipelines, every BYPASS and REDIRECT_LAT,
    checking each program's own verdict, architectural agreement across configurations and the
    tap contract on every cycle; then each fault kind, checking its ground truth against the pins;
-   then repeated passes, and faults placed back to back, in pairs and in the untracked mode,
-   with the model's untracked bits checked against this checker's own view. */
+   then repeated passes, and faults placed back to back, in pairs, on spare-slot entries and in
+   the untracked mode, with the model's overrun bits checked against this checker's own view. */
 #include "core_model.h"
 #include "core_decode.h"
 
@@ -27,6 +27,7 @@ typedef struct {
     uint64_t       pc;
     core_decoded_t dec;
     int            wrong_path;
+    int            spare;          /* stored by an overrun, in a spare slot */
 } entry_t;
 
 typedef struct {
@@ -34,6 +35,7 @@ typedef struct {
     int      xlen;
     int      stages;
     int      sb_size;
+    int      sb_spare;
     int      bypass;
     int      redirect_lat;
     unsigned epoch_mask;
@@ -41,7 +43,16 @@ typedef struct {
     entry_t  stored[STORED_LIMIT];
     int      stored_count;
     int      in_flight;            /* stored plus untracked */
-    int      untracked;
+    int      gap;                  /* the gap's untracked instructions in flight */
+    int      ahead;                /* stored entries older than the gap while it is open */
+    int      fallback;             /* nothing stored until the count is zero */
+    int      untracked;            /* STATUS.UNTRACKED: a gap open or the fallback */
+    int      raw_paused;
+    /* the overrun bits of the last cycle checked, for the model's situation bits */
+    int      untracked_at_start;
+    int      raw_paused_at_start;
+    unsigned issue_bits;           /* FAULT_AT_UNTRACKED_INSTR or FAULT_AT_SPARE_INSTR of the issue */
+    unsigned completion_bits;      /* ... of the completing instruction */
 
     int      epoch_set;
     unsigned epoch;
@@ -93,6 +104,7 @@ static void checker_init(checker_t *ck, const core_config_t *cfg, int strict)
     ck->xlen = cfg->xlen;
     ck->stages = cfg->stages;
     ck->sb_size = cfg->sb_size;
+    ck->sb_spare = cfg->sb_spare;
     ck->bypass = cfg->bypass;
     ck->redirect_lat = cfg->redirect_lat;
     ck->epoch_mask = (1u << cfg->epoch_w) - 1;
@@ -130,9 +142,24 @@ static unsigned check_cycle(checker_t *ck, uint64_t cycle, const tap_pins_t *pin
     unsigned cls = 0;
     int start_in_flight = ck->in_flight;
     int untracked_at_start = ck->untracked;
+    int raw_paused_at_start = ck->raw_paused;
     int issued = 0;
     entry_t incoming;
     int rp_redirect = 0;
+    /* the completion takes the oldest in flight: the stored entries older than the gap, the gap,
+       the younger stored entries, the fallback's instructions, else a same-cycle insert */
+    enum { COMP_NONE, COMP_STORED, COMP_GAP, COMP_FALLBACK, COMP_NEW, COMP_UNDERRUN } comp = COMP_NONE;
+    int gap_at_head = ck->gap > 0 && ck->ahead == 0;
+    int head_untracked = gap_at_head || (ck->stored_count == 0 && start_in_flight > 0);
+    enum { PLACE_STORED, PLACE_GAP_START, PLACE_GAP_JOIN, PLACE_FALLBACK } place = PLACE_STORED;
+    int stored_left, gap_left, ahead_left;
+    if (pins->exec_fire)
+        comp = gap_at_head ? COMP_GAP : ck->stored_count > 0 ? COMP_STORED : start_in_flight > 0 ? COMP_FALLBACK
+               : pins->decode_fire ? COMP_NEW : COMP_UNDERRUN;
+    /* an issue is judged against the scoreboard as the completion leaves it */
+    stored_left = ck->stored_count - (comp == COMP_STORED);
+    gap_left = ck->gap - (comp == COMP_GAP);
+    ahead_left = gap_left > 0 ? ck->ahead - (comp == COMP_STORED && ck->ahead > 0) : 0;
 
     if (ck->strict) {
         if (pins->exec_kill && !pins->exec_fire)
@@ -196,13 +223,13 @@ static unsigned check_cycle(checker_t *ck, uint64_t cycle, const tap_pins_t *pin
         incoming.wrong_path = decode_epoch != ck->epoch;
         if (ck->strict && !fetch_log_take(ck, pins->decode_pc, decode_epoch))
             contract_error(ck, cycle, "issue of 0x%llx that was not fetched in order", (unsigned long long)pins->decode_pc);
-        if (!untracked_at_start) {
+        if (!raw_paused_at_start) {
             int sources[2] = { incoming.dec.rs1, incoming.dec.rs2 };
             for (int k = 0; k < 2; k++) {
                 if (sources[k] <= 0)
                     continue;
                 for (int i = 0; i < ck->stored_count; i++) {
-                    int completing = i == 0 && pins->exec_fire;
+                    int completing = i == 0 && comp == COMP_STORED;
                     if (ck->stored[i].dec.rd != sources[k])
                         continue;
                     if (!completing || ck->bypass == 0 ||
@@ -211,11 +238,26 @@ static unsigned check_cycle(checker_t *ck, uint64_t cycle, const tap_pins_t *pin
                 }
             }
         }
-        if (!ck->untracked && start_in_flight + 1 - (pins->exec_fire ? 1 : 0) > ck->sb_size) {
+        /* every issue that leaves more than SB_SIZE in flight overruns and pauses RAW; one that
+           finds all SB_SIZE + SB_SPARE slots full starts the gap or joins it, or with a stored
+           entry younger than the gap starts the fallback; nothing is stored in the fallback */
+        if (start_in_flight + 1 - (pins->exec_fire ? 1 : 0) > ck->sb_size) {
             cls |= 1u << CLASS_OVERRUN;
-            ck->untracked = 1;
+            ck->raw_paused = 1;
+            incoming.spare = 1;
         }
-        if (!ck->untracked && ck->stored_count < STORED_LIMIT)
+        if (ck->fallback)
+            place = PLACE_FALLBACK;
+        else if (comp == COMP_NEW || stored_left < ck->sb_size + ck->sb_spare)
+            place = PLACE_STORED;
+        else if (gap_left == 0)
+            place = PLACE_GAP_START;
+        else if (ahead_left == stored_left)
+            place = PLACE_GAP_JOIN;
+        else
+            place = PLACE_FALLBACK;                           /* it would start a second gap */
+        ck->issue_bits = place != PLACE_STORED ? FAULT_AT_UNTRACKED_INSTR : incoming.spare ? FAULT_AT_SPARE_INSTR : 0u;
+        if (place == PLACE_STORED && ck->stored_count < STORED_LIMIT)
             ck->stored[ck->stored_count++] = incoming;
         ck->in_flight++;
         if (ck->strict && ck->stages == 2 && !pins->exec_fire &&
@@ -225,7 +267,7 @@ static unsigned check_cycle(checker_t *ck, uint64_t cycle, const tap_pins_t *pin
 
     /* Memory requests by the oldest in-flight instruction. */
     if (pins->dmem_valid) {
-        const entry_t *oldest = ck->stored_count > 0 ? &ck->stored[0] : NULL;
+        const entry_t *oldest = !head_untracked && ck->stored_count > 0 ? &ck->stored[0] : NULL;
         if (pins->dmem_write && oldest != NULL && oldest->wrong_path)
             cls |= 1u << CLASS_STALE_MEM;
         if (ck->strict) {
@@ -239,12 +281,14 @@ static unsigned check_cycle(checker_t *ck, uint64_t cycle, const tap_pins_t *pin
     }
 
     /* Completion of the oldest, counting a same-cycle insert. */
+    ck->completion_bits = head_untracked ? FAULT_AT_UNTRACKED_INSTR
+                          : ck->stored_count > 0 && ck->stored[0].spare ? FAULT_AT_SPARE_INSTR : 0u;
     if (pins->exec_fire) {
-        if (start_in_flight == 0 && !issued) {
+        if (comp == COMP_UNDERRUN) {
             cls |= 1u << CLASS_OVERRUN;                       /* underrun */
             if (pins->wb_en && pins->wb_rd != 0)
                 cls |= 1u << CLASS_ORPHAN;
-        } else if (ck->stored_count > 0) {
+        } else if (comp == COMP_STORED || comp == COMP_NEW) {
             entry_t entry = ck->stored[0];
             memmove(&ck->stored[0], &ck->stored[1], sizeof(entry_t) * (size_t)(ck->stored_count - 1));
             ck->stored_count--;
@@ -311,8 +355,23 @@ static unsigned check_cycle(checker_t *ck, uint64_t cycle, const tap_pins_t *pin
         ck->pending_epoch = ck->epoch;
         ck->pending_due = cycle + (uint64_t)ck->redirect_lat;
     }
-    if (ck->in_flight == 0)
-        ck->untracked = 0;
+    ck->gap = gap_left;
+    ck->ahead = ahead_left;
+    if (issued && place == PLACE_GAP_START) {
+        ck->gap = 1;
+        ck->ahead = stored_left;
+    } else if (issued && place == PLACE_GAP_JOIN) {
+        ck->gap++;
+    } else if (issued && place == PLACE_FALLBACK) {
+        ck->fallback = 1;
+    }
+    if (ck->in_flight == 0) {
+        ck->fallback = 0;
+        ck->raw_paused = 0;
+    }
+    ck->untracked = ck->gap > 0 || ck->fallback;
+    ck->untracked_at_start = untracked_at_start;
+    ck->raw_paused_at_start = raw_paused_at_start;
     if (ck->strict && cls != 0)
         contract_error(ck, cycle, "monitor rules raise class vector 0x%02x", cls);
     return cls;
@@ -331,13 +390,14 @@ typedef struct {
     unsigned flag_class[FLAG_LOG_LIMIT];
     uint64_t first_flag_cycle;
     int      any_flag;
+    int      reached_untracked;    /* the checker saw the untracked mode */
 } run_result_t;
 
 static void describe(char *out, size_t size, const char *path, const core_config_t *cfg)
 {
-    snprintf(out, size, "%s stages=%d bypass=%d lat=%d sb=%d epoch_w=%d mem_lat=%d seed=%u", path,
-             cfg->stages, cfg->bypass, cfg->redirect_lat, cfg->sb_size, cfg->epoch_w, cfg->mem_lat_max,
-             (unsigned)cfg->seed);
+    snprintf(out, size, "%s stages=%d bypass=%d lat=%d sb=%d spare=%d epoch_w=%d mem_lat=%d seed=%u", path,
+             cfg->stages, cfg->bypass, cfg->redirect_lat, cfg->sb_size, cfg->sb_spare, cfg->epoch_w,
+             cfg->mem_lat_max, (unsigned)cfg->seed);
 }
 
 static const char *fault_name(fault_kind_t k)
@@ -345,7 +405,7 @@ static const char *fault_name(fault_kind_t k)
     static const char *names[FAULT_KIND_COUNT] = {
         "none", "skip_raw_stall", "wrong_path_wb", "wrong_path_store", "late_target_fetch",
         "misdirected_fetch", "skip_retire", "wrong_target", "spurious_wb", "misdirected_wb",
-        "sb_overfill", "dup_retire", "lost_wb", "late_fetch_by_one"
+        "sb_overfill", "dup_retire", "lost_wb", "late_fetch_by_one", "sb_deep_overfill"
     };
     return names[k];
 }
@@ -386,19 +446,31 @@ static int is_completion_fault(fault_kind_t k)
            k == FAULT_WRONG_TARGET || k == FAULT_MISDIRECTED_WB || k == FAULT_LOST_WB;
 }
 
-/* The model's untracked bits of a fault fired in this cycle against the checker's own view
-   at the start of the cycle; returns 0 when they agree. */
-static int situation_mismatch(const fault_record_t *rec, int mode_at_start, int completing_untracked)
+/* The model's overrun bits of a fault fired in this cycle against the checker's own view of
+   the cycle; returns 0 when they agree. */
+static int situation_mismatch(const fault_record_t *rec, const checker_t *ck)
 {
+    unsigned bits = FAULT_AT_UNTRACKED_INSTR | FAULT_AT_SPARE_INSTR;
     int mode = (rec->situation & FAULT_AT_UNTRACKED_MODE) != 0;
-    int instr = (rec->situation & FAULT_AT_UNTRACKED_INSTR) != 0;
-    if (mode != mode_at_start)
+    int paused = (rec->situation & FAULT_AT_RAW_PAUSED) != 0;
+    if (mode != ck->untracked_at_start || paused != ck->raw_paused_at_start)
         return 1;
     if (is_completion_fault(rec->kind))
-        return instr != completing_untracked;
-    if (rec->kind == FAULT_SKIP_RAW_STALL || rec->kind == FAULT_SB_OVERFILL)
-        return instr != mode_at_start;
-    return instr;
+        return (rec->situation & bits) != ck->completion_bits;
+    if (rec->kind == FAULT_SKIP_RAW_STALL || rec->kind == FAULT_SB_OVERFILL || rec->kind == FAULT_SB_DEEP_OVERFILL)
+        return (rec->situation & bits) != ck->issue_bits;
+    return (rec->situation & bits) != 0;
+}
+
+/* The specification leaves a fault unseen: a RAW while RAW is paused, and the completion
+   faults of an untracked instruction (an overrun is raised in the untracked mode too). */
+static int spec_blind(const fault_record_t *rec)
+{
+    if (rec->kind == FAULT_SKIP_RAW_STALL)
+        return (rec->situation & (FAULT_AT_RAW_PAUSED | FAULT_AT_UNTRACKED_MODE)) != 0;
+    return is_completion_fault(rec->kind) && rec->kind != FAULT_LATE_TARGET_FETCH &&
+           rec->kind != FAULT_LATE_FETCH_BY_ONE && rec->kind != FAULT_MISDIRECTED_FETCH &&
+           (rec->situation & FAULT_AT_UNTRACKED_INSTR) != 0;
 }
 
 static void run_spec(const char *path, const core_config_t *cfg, const run_spec_t *spec, run_result_t *result)
@@ -421,19 +493,19 @@ static void run_spec(const char *path, const core_config_t *cfg, const run_spec_
     while (!core_done() && core_cycle() < CYCLE_LIMIT) {
         uint64_t now = core_cycle();
         int records_before = core_fault_count();
-        int mode_at_start = ck.untracked;
-        int completing_untracked = ck.stored_count == 0 && ck.in_flight > 0;
         unsigned cls;
         core_step(&pins);
+        cls = check_cycle(&ck, now, &pins);
+        result->reached_untracked |= ck.untracked;
         for (int i = records_before; i < core_fault_count(); i++)
-            if (situation_mismatch(core_fault(i), mode_at_start, completing_untracked)) {
+            if (situation_mismatch(core_fault(i), &ck)) {
                 snprintf(result->why, sizeof result->why,
-                         "fault %s in cycle %llu: untracked bits %u, the checker sees mode %d, completion untracked %d",
-                         fault_name(core_fault(i)->kind), (unsigned long long)now, core_fault(i)->situation & 3u,
-                         mode_at_start, completing_untracked);
+                         "fault %s in cycle %llu: situation bits %u, the checker sees untracked %d, RAW paused %d, "
+                         "issue bits %u, completion bits %u",
+                         fault_name(core_fault(i)->kind), (unsigned long long)now, core_fault(i)->situation & 0x63u,
+                         ck.untracked_at_start, ck.raw_paused_at_start, ck.issue_bits, ck.completion_bits);
                 return;
             }
-        cls = check_cycle(&ck, now, &pins);
         cycle_classes[now] = (uint8_t)cls;
         if (cls != 0) {
             if (!result->any_flag)
@@ -500,7 +572,7 @@ static void run_program(const char *path, const core_config_t *cfg, fault_kind_t
 /* ---- main ---------------------------------------------------------------------------------- */
 
 /* Every fired fault of a multi-fault run: the checker raises its class in its pin cycle,
-   unless the model marks it untracked (the specification leaves most of those unseen). Its
+   unless the specification leaves it unseen (RAW paused, an untracked instruction). Its
    place bits must hold: a back-to-back fault is flagged so, a paired one shares its pin cycle
    with a fault of another class. Returns the number of failures, printed. */
 static int check_records(const char *name, const run_spec_t *spec, int *fired_places)
@@ -508,7 +580,7 @@ static int check_records(const char *name, const run_spec_t *spec, int *fired_pl
     int failures = 0;
     for (int i = 0; i < core_fault_count(); i++) {
         const fault_record_t *rec = core_fault(i);
-        int untracked = (rec->situation & (FAULT_AT_UNTRACKED_MODE | FAULT_AT_UNTRACKED_INSTR)) != 0;
+        int blind = spec_blind(rec);
         int place = FAULT_PLACE_ANY, partner = 0;
         for (int j = 0; j < spec->count; j++)
             if (spec->kind[j] == rec->kind)
@@ -521,7 +593,7 @@ static int check_records(const char *name, const run_spec_t *spec, int *fired_pl
             failures++;
             continue;
         }
-        if (!untracked && !(cycle_classes[rec->pin_cycle] & (1u << rec->class_bit))) {
+        if (!blind && !(cycle_classes[rec->pin_cycle] & (1u << rec->class_bit))) {
             printf("FAIL %s fault %s at %llu: class %d not raised (situation %u)\n", name, fault_name(rec->kind),
                    (unsigned long long)rec->pin_cycle, rec->class_bit, rec->situation);
             failures++;
@@ -545,11 +617,13 @@ static int check_records(const char *name, const run_spec_t *spec, int *fired_pl
 int main(int argc, char **argv)
 {
     static const int sb_sizes[] = { 1, 2, 4, 8 };
+    static const int spares[] = { 2, 0, 8, 1 };
     static const uint64_t fault_starts[] = { 10, 150, 700 };
     int failures = 0, runs = 0;
     int fired[FAULT_KIND_COUNT] = { 0 }, fault_runs[FAULT_KIND_COUNT] = { 0 };
     int fired_two_stage[FAULT_KIND_COUNT] = { 0 };
-    int fired_places[3] = { 0 }, untracked_faults = 0;
+    int deep_untracked = 0;
+    int fired_places[3] = { 0 }, untracked_faults = 0, spare_faults = 0;
     char name[512];
 
     if (argc < 2) {
@@ -579,6 +653,7 @@ int main(int argc, char **argv)
                         cfg.bypass = bypass;
                         cfg.redirect_lat = lat;
                         cfg.sb_size = stages == 2 ? 1 : sb_sizes[sb];
+                        cfg.sb_spare = index % 3;
                         cfg.epoch_w = 1 + index % 4;
                         cfg.mem_lat_max = stages == 2 ? 1 + index % 4 : cfg.sb_size + 4;
                         cfg.seed = 1u + (unsigned)index * 7919u;
@@ -621,6 +696,7 @@ int main(int argc, char **argv)
                         cfg.redirect_lat = 1 + variant % 3;
                         /* two slots on two stages, so that a RAW fault has room to issue behind a load */
                         cfg.sb_size = stages == 2 ? 2 : (variant < 2 ? 2 : 8);
+                        cfg.sb_spare = stages == 2 ? 0 : spares[variant];
                         cfg.epoch_w = 1 + variant;
                         cfg.mem_lat_max = stages == 2 ? 3 : cfg.sb_size + 4;
                         cfg.seed = 77u + (unsigned)(variant * 13 + k);
@@ -657,7 +733,9 @@ int main(int argc, char **argv)
                         }
                         if (stages == 2)
                             fired_two_stage[k]++;
-                        if (stages == 2 && k == FAULT_SB_OVERFILL) {
+                        if (k == FAULT_SB_DEEP_OVERFILL)
+                            deep_untracked += result.reached_untracked;
+                        if (stages == 2 && (k == FAULT_SB_OVERFILL || k == FAULT_SB_DEEP_OVERFILL)) {
                             printf("FAIL %s fault %s: fired on a two-stage core\n", name, fault_name((fault_kind_t)k));
                             failures++;
                         }
@@ -705,10 +783,11 @@ int main(int argc, char **argv)
         }
 
         /* Placed faults at EPOCH_W 1 over two passes: back to back after two redirects, a pair
-           in one cycle, and faults behind an overfill (in the untracked mode). */
+           in one cycle, faults behind a deep overfill (in the untracked mode) and behind an
+           overfill (on entries in the spare slots, RAW paused). */
         for (int k = FAULT_NONE + 1; k < FAULT_KIND_COUNT; k++)
             for (int stages = 2; stages <= 3; stages++)
-                for (int variant = 0; variant < 3; variant++) {
+                for (int variant = 0; variant < 4; variant++) {
                     core_config_t cfg;
                     run_spec_t spec;
                     fault_kind_t partner = (fault_kind_t)(1 + (k + 4 + variant) % (FAULT_KIND_COUNT - 1));
@@ -716,9 +795,10 @@ int main(int argc, char **argv)
                     memset(&spec, 0, sizeof spec);
                     cfg.xlen = xlen;
                     cfg.stages = stages;
-                    cfg.bypass = variant;
+                    cfg.bypass = variant % 3;
                     cfg.redirect_lat = 1 + (k + variant) % 3;
-                    cfg.sb_size = stages == 2 ? 2 : 2 + variant;
+                    cfg.sb_size = stages == 2 ? 2 : 2 + variant % 3;
+                    cfg.sb_spare = variant == 2 ? 1 + k % 2 : 2;
                     cfg.epoch_w = 1;
                     cfg.mem_lat_max = 3;
                     cfg.seed = 301u + (unsigned)(k * 7 + variant);
@@ -737,10 +817,10 @@ int main(int argc, char **argv)
                         spec.not_before[0] = spec.not_before[1] = 20;
                         spec.place[1] = FAULT_PLACE_WITH_OTHER;
                     } else {
-                        if (stages == 2 || k == FAULT_SB_OVERFILL)
+                        if (stages == 2 || k == FAULT_SB_OVERFILL || k == FAULT_SB_DEEP_OVERFILL)
                             continue;
                         spec.count = 2;
-                        spec.kind[0] = FAULT_SB_OVERFILL;
+                        spec.kind[0] = variant == 2 ? FAULT_SB_DEEP_OVERFILL : FAULT_SB_OVERFILL;
                         spec.kind[1] = (fault_kind_t)k;
                         spec.not_before[0] = 20;
                         spec.not_before[1] = 21;
@@ -760,15 +840,19 @@ int main(int argc, char **argv)
                         failures++;
                     }
                     failures += check_records(name, &spec, fired_places);
-                    for (int i = 0; i < core_fault_count(); i++)
-                        untracked_faults += (core_fault(i)->situation & FAULT_AT_UNTRACKED_INSTR) != 0 &&
-                                            core_fault(i)->kind != FAULT_SB_OVERFILL;
+                    for (int i = 0; i < core_fault_count(); i++) {
+                        int overfill = core_fault(i)->kind == FAULT_SB_OVERFILL ||
+                                       core_fault(i)->kind == FAULT_SB_DEEP_OVERFILL;
+                        untracked_faults += (core_fault(i)->situation & FAULT_AT_UNTRACKED_INSTR) != 0 && !overfill;
+                        spare_faults += (core_fault(i)->situation & FAULT_AT_SPARE_INSTR) != 0 && !overfill;
+                    }
                 }
     }
-    printf("placed faults fired: %d back to back, %d paired; %d on untracked instructions\n",
-           fired_places[FAULT_PLACE_BACK_TO_BACK], fired_places[FAULT_PLACE_WITH_OTHER], untracked_faults);
+    printf("placed faults fired: %d back to back, %d paired; %d on untracked instructions, %d on spare-slot "
+           "entries\n", fired_places[FAULT_PLACE_BACK_TO_BACK], fired_places[FAULT_PLACE_WITH_OTHER],
+           untracked_faults, spare_faults);
     if (fired_places[FAULT_PLACE_BACK_TO_BACK] == 0 || fired_places[FAULT_PLACE_WITH_OTHER] == 0 ||
-        untracked_faults == 0) {
+        untracked_faults == 0 || spare_faults == 0) {
         printf("FAIL a fault place never fired\n");
         failures++;
     }
@@ -778,6 +862,15 @@ int main(int argc, char **argv)
             printf("FAIL fault %s never found a place to fire\n", fault_name((fault_kind_t)k));
             failures++;
         }
+    }
+    /* a deep overfill reaches the untracked mode (short of it only where the program ends or
+       hazards drain the scoreboard first) */
+    printf("fault %-18s reached the untracked mode in %d of %d runs\n", fault_name(FAULT_SB_DEEP_OVERFILL),
+           deep_untracked, fired[FAULT_SB_DEEP_OVERFILL]);
+    if (2 * deep_untracked < fired[FAULT_SB_DEEP_OVERFILL]) {
+        printf("FAIL fault %s reached the untracked mode in fewer than half its runs\n",
+               fault_name(FAULT_SB_DEEP_OVERFILL));
+        failures++;
     }
     /* on two stages a RAW fault is an issue behind a waiting load */
     printf("fault %-18s fired in %4d runs on the two-stage core\n", fault_name(FAULT_SKIP_RAW_STALL),
