@@ -75,8 +75,8 @@ The requirements' corner cases, each a point on the monitor's own state in a cap
   large, release_large), and by ``fuzz_*`` and ``scale_calls_s3``.
 
 ``c_corner_store_branch_fill``
-  A scoreboard filled by stores and branches: every slot holds a store or a branch, both
-  kinds present (with one slot, either). Reached by ``script_store_branch_fill``,
+  A scoreboard filled by stores and branches: SB_SIZE entries stored (the spare slots
+  empty), each a store or a branch, both kinds present (with SB_SIZE 1, either). Reached by ``script_store_branch_fill``,
   ``store_fill_s3``, ``fault_sb_overfill_s3`` and ``scale_store_fill_s3``.
 
 ``c_corner_x0_outstanding``
@@ -93,6 +93,36 @@ The requirements' corner cases, each a point on the monitor's own state in a cap
   A monitor reset mid-program: ``rst_n`` falls after an ARMED cycle with an issue or an
   instruction in flight. Reached by ``reset_mid_s2``, ``reset_mid_s3`` and the ``fuzz_*``
   runs with reset operations.
+
+Spare slots and checking in FROZEN
+==================================
+
+Points of release 1.1 on the scoreboard's spare slots (SB_SPARE) and on checking in FROZEN,
+each on the monitor's own state in a capture cycle. The spare-slot points need a build with
+SB_SPARE > 0 (every build but those that set SB_SPARE = 0); a spare-slot entry is one placed
+at slot SB_SIZE or above (only an overrun issue is), followed in issue order beside the
+scoreboard's slots. The untracked mode is a gap or the fallback.
+
+==============================  ==============================================  ==========================
+point                           case                                            reached by
+==============================  ==============================================  ==========================
+``c_spare_overrun_stored``      an overrun issue stored in a spare slot         ``script_spare_slots``,
+                                                                                ``fault_sb_overfill_s3``,
+                                                                                ``fault_deep_overfill_s3``,
+                                                                                ``scale_store_fill_s3``,
+                                                                                ``fuzz_*``
+``c_spare_entry_checked``       STALE_REG, PCSEQ, ORPHAN or LOST_WB on a        ``script_spare_slots``,
+                                tracked completion, or STALE_MEM on the oldest  ``scale_wrong_path_s3``,
+                                entry, when that entry is a spare-slot entry    ``scale_random_s3``,
+                                                                                ``fuzz_*``
+``c_untracked_by_exhaustion``   the untracked mode entered by an issue that     ``script_spare_exhaust``,
+                                finds every slot, spare slots included, stored  ``fault_deep_overfill_s3``,
+                                                                                ``scale_store_fill_s3``
+``c_violation_frozen``          a violation pulsed in a FROZEN cycle            ``script_frozen_checks``,
+                                                                                ``script_frozen_capture``,
+                                                                                ``freeze_s3``, ``freeze_s2``,
+                                                                                ``fuzz_*``
+==============================  ==============================================  ==========================
 
 Records
 =======

@@ -1,48 +1,57 @@
 // Test-plan cover points of the whole monitor (doc/testplan.rst), bound to apron_trace: classes
-// by pipeline and BYPASS (apron_trace_class_cover), the requirements' corner cases, records by
-// tready, SLVERR cases, arming transitions and the freeze at the POST_COUNT ends.
-// `make coverage` requires each by name.
+// by pipeline and BYPASS (apron_trace_class_cover), the requirements' corner cases, the spare
+// slots and checking in FROZEN, records by tready, SLVERR cases, arming transitions and the
+// freeze at the POST_COUNT ends. `make coverage` requires each by name.
 `include "apron_defs.vh"
 
 module apron_trace_cover #(
     parameter integer XLEN        = 32,
     parameter integer SB_SIZE     = 2,
+    parameter integer SB_SPARE    = 2,
     parameter integer BYPASS      = 0,
-    parameter integer TDATA_WIDTH = 128
+    parameter integer TDATA_WIDTH = 128,
+    // the scoreboard's slots
+    parameter integer SLOTS       = SB_SIZE + SB_SPARE
 ) (
-    input wire                             clk,
-    input wire                             rst_n,
-    input wire [       `APRON_STATE_W-1:0] arm_state,
-    input wire                             check_active,
-    input wire [   `APRON_NUM_CLASSES-1:0] cycle_class,
-    input wire                             cap_decode_fire,
-    input wire [                      4:0] dec_rs1,
-    input wire                             dec_rs1_used,
-    input wire [                      4:0] dec_rs2,
-    input wire                             dec_rs2_used,
-    input wire [    `APRON_INFLIGHT_W-1:0] inflight_count,
-    // the scoreboard's slots, oldest in slot 0
-    input wire [              SB_SIZE-1:0] slot_valid,
-    input wire [SB_SIZE*`APRON_KIND_W-1:0] slot_kind,
-    input wire [            SB_SIZE*5-1:0] slot_dst,
-    input wire [              SB_SIZE-1:0] slot_dst_valid,
-    input wire [              SB_SIZE-1:0] slot_wrong,
-    input wire [           SB_SIZE*32-1:0] slot_instr,
+    input wire                           clk,
+    input wire                           rst_n,
+    input wire [     `APRON_STATE_W-1:0] arm_state,
+    input wire                           check_active,
+    input wire [ `APRON_NUM_CLASSES-1:0] cycle_class,
+    input wire                           cap_decode_fire,
+    input wire [                    4:0] dec_rs1,
+    input wire                           dec_rs1_used,
+    input wire [                    4:0] dec_rs2,
+    input wire                           dec_rs2_used,
+    input wire [  `APRON_INFLIGHT_W-1:0] inflight_count,
+    input wire                           comp_valid,
+    input wire                           comp_tracked,
+    input wire                           old_valid,
+    input wire                           overrun_flag,
+    input wire                           untracked_mode,
+    // the scoreboard's state named for bound checkers: the fallback and the slots
+    input wire                           fallback,
+    input wire [              SLOTS-1:0] slot_valid,
+    input wire [SLOTS*`APRON_KIND_W-1:0] slot_kind,
+    input wire [            SLOTS*5-1:0] slot_dst,
+    input wire [              SLOTS-1:0] slot_dst_valid,
+    input wire [              SLOTS-1:0] slot_wrong,
+    input wire [           SLOTS*32-1:0] slot_instr,
     // trace path
-    input wire                             m_axis_tready,
-    input wire                             fifo_wr_en,
-    input wire [          TDATA_WIDTH-1:0] fifo_wr_data,
-    input wire                             delta_sat,
-    input wire                             drop_event,
+    input wire                           m_axis_tready,
+    input wire                           fifo_wr_en,
+    input wire [        TDATA_WIDTH-1:0] fifo_wr_data,
+    input wire                           delta_sat,
+    input wire                           drop_event,
     // register bus and mode
-    input wire                             ctrl_enable,
-    input wire [                     15:0] mode_post_count,
-    input wire                             reg_wr_en,
-    input wire [        `APRON_ADDR_W-1:0] reg_wr_addr,
-    input wire                             reg_wr_err,
-    input wire                             reg_rd_en,
-    input wire [        `APRON_ADDR_W-1:0] reg_rd_addr,
-    input wire                             reg_rd_err
+    input wire                           ctrl_enable,
+    input wire [                   15:0] mode_post_count,
+    input wire                           reg_wr_en,
+    input wire [      `APRON_ADDR_W-1:0] reg_wr_addr,
+    input wire                           reg_wr_err,
+    input wire                           reg_rd_en,
+    input wire [      `APRON_ADDR_W-1:0] reg_rd_addr,
+    input wire                           reg_rd_err
 );
 
   localparam integer KIND_W = `APRON_KIND_W;
@@ -104,8 +113,8 @@ module apron_trace_cover #(
 
   // ---------------------------------------------------------------- the requirements' corner cases
   // Scoreboard views: a stored right-path load whose destination the issuing instruction reads,
-  // a stored wrong-path entry, a full scoreboard of stores and branches, and a stored
-  // instruction that writes x0.
+  // a stored wrong-path entry, a full scoreboard (SB_SIZE stored, the spare slots empty) of
+  // stores and branches, and a stored instruction that writes x0.
   logic load_use_hit;
   logic wrong_held;
   logic slots_store_branch;
@@ -115,11 +124,11 @@ module apron_trace_cover #(
   always_comb begin
     load_use_hit       = 1'b0;
     wrong_held         = 1'b0;
-    slots_store_branch = &slot_valid;
+    slots_store_branch = ($countones(slot_valid) == SB_SIZE);
     store_held         = 1'b0;
     branch_held        = 1'b0;
     x0_write_held      = 1'b0;
-    for (int slot = 0; slot < SB_SIZE; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       logic [KIND_W-1:0] kind;
       logic [31:0] instr;
       kind  = slot_kind[slot*KIND_W+:KIND_W];
@@ -130,7 +139,8 @@ module apron_trace_cover #(
            (dec_rs2_used && (dec_rs2 != 5'd0) && (dec_rs2 == slot_dst[slot*5+:5]))))
         load_use_hit = 1'b1;
       if (slot_valid[slot] && slot_wrong[slot]) wrong_held = 1'b1;
-      if ((kind != `APRON_KIND_STORE) && (kind != `APRON_KIND_BRANCH)) slots_store_branch = 1'b0;
+      if (slot_valid[slot] && (kind != `APRON_KIND_STORE) && (kind != `APRON_KIND_BRANCH))
+        slots_store_branch = 1'b0;
       if (slot_valid[slot] && (kind == `APRON_KIND_STORE)) store_held = 1'b1;
       if (slot_valid[slot] && (kind == `APRON_KIND_BRANCH)) branch_held = 1'b1;
       // rd field 0 on an opcode that writes rd: an x0 write
@@ -159,6 +169,51 @@ module apron_trace_cover #(
   // a monitor reset while armed with an instruction issuing or in flight
   c_corner_reset_mid_program :
   cover property (@(posedge clk) in_armed && (cap_decode_fire || (inflight_count != 0)) ##1 !rst_n);
+
+  // ---------------------------------------------------------------- spare slots, FROZEN checking
+  // An issue is stored when, after the cycle's completion, a slot is free and the fallback is
+  // off; a tracked completion with nothing stored is the same-cycle insert.
+  wire issue = check_active && cap_decode_fire;
+  wire [4:0] stored_count = 5'($countones(slot_valid));
+  wire comp_of_stored = comp_tracked && (stored_count != 5'd0);
+  wire issue_stored = issue && !fallback && ((stored_count - 5'(comp_of_stored)) < 5'(SLOTS));
+
+  // Which stored entries sit in a spare slot (placed at slot SB_SIZE or above, which only an
+  // overrun can do), in issue order, oldest in bit 0, beside the scoreboard's own slots.
+  logic [SLOTS-1:0] spare_bits;
+  wire [4:0] place_index = stored_count - 5'(comp_of_stored);
+  wire spare_push = issue_stored && !(comp_tracked && (stored_count == 5'd0));
+  wire spare_place = spare_push && (place_index >= 5'(SB_SIZE));
+  wire head_spare = (stored_count != 5'd0) && spare_bits[0];
+  always_ff @(posedge clk) begin
+    if (!rst_n || !check_active) begin
+      spare_bits <= '0;
+    end else begin
+      logic [SLOTS-1:0] bits_next;
+      bits_next = comp_of_stored ? SLOTS'({1'b0, spare_bits} >> 1) : spare_bits;
+      if (spare_push) bits_next = bits_next | (SLOTS'(spare_place) << place_index);
+      spare_bits <= bits_next;
+    end
+  end
+  // Checks that run on the completing or oldest entry (every class but RAW, REDIRECT, OVERRUN).
+  wire entry_class = cycle_class[`APRON_CLASS_STALE_REG] || cycle_class[`APRON_CLASS_PCSEQ] ||
+      cycle_class[`APRON_CLASS_ORPHAN] || cycle_class[`APRON_CLASS_LOST_WB];
+  wire spare_entry_checked = reset_seen && check_active && head_spare &&
+      ((comp_tracked && entry_class) || (old_valid && cycle_class[`APRON_CLASS_STALE_MEM]));
+
+  // an overrun issue stored in a spare slot
+  c_spare_overrun_stored :
+  cover property (@(posedge clk) reset_seen && rst_n && overrun_flag && spare_place);
+  // a check raised on an entry stored in a spare slot
+  c_spare_entry_checked :
+  cover property (@(posedge clk) rst_n && spare_entry_checked);
+  // the untracked mode (a gap or the fallback) entered by exhausting the spare slots
+  c_untracked_by_exhaustion :
+  cover property (@(posedge clk) reset_seen && rst_n && (SB_SPARE > 0) && check_active &&
+      !untracked_mode ##1 untracked_mode);
+  // a violation raised while FROZEN
+  c_violation_frozen :
+  cover property (@(posedge clk) in_frozen && check_active && (cycle_class != 0));
 
   // ---------------------------------------------------------------- records by tready
   wire [3:0] wr_type = fifo_wr_data[3:0];
@@ -251,6 +306,7 @@ endmodule
 bind apron_trace apron_trace_cover #(
     .XLEN       (XLEN),
     .SB_SIZE    (SB_SIZE),
+    .SB_SPARE   (SB_SPARE),
     .BYPASS     (BYPASS),
     .TDATA_WIDTH(TDATA_WIDTH)
 ) u_trace_cover (
@@ -265,6 +321,12 @@ bind apron_trace apron_trace_cover #(
     .dec_rs2        (dec_rs2),
     .dec_rs2_used   (dec_rs2_used),
     .inflight_count (inflight_count),
+    .comp_valid     (comp_valid),
+    .comp_tracked   (comp_tracked),
+    .old_valid      (old_valid),
+    .overrun_flag   (overrun_flag),
+    .untracked_mode (untracked_mode),
+    .fallback       (u_scoreboard.fallback_reg),
     .slot_valid     (u_scoreboard.slot_valid_reg),
     .slot_kind      (u_scoreboard.slot_kind_reg),
     .slot_dst       (u_scoreboard.slot_dst_reg),
