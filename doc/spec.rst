@@ -779,10 +779,13 @@ TYPE   record       contents (fields not named are zero)
                     since the last written record; always with tlast
 8      SOURCE       written only by the trace funnel (``apron_funnel``), never by the
                     monitor; its fields are given in the trace funnel's specification
+15     MALFORMED    written only by the trace funnel, in place of the type of a record
+                    it found malformed; never by the monitor
 =====  ===========  ===================================================================
 
 START and END keep their 4-bit epoch or reason in [7:4] (the low half of the CLASS
-field). Type 0 and types 9 to 15 are never written. Violations ride on the RETIRE or KILLED record of their cycle.
+field). The monitor never writes type 0 and types 8 to 15. Violations ride on the RETIRE or
+KILLED record of their cycle.
 
 Record rules
 ------------
