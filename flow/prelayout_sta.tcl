@@ -3,6 +3,19 @@
 # yet), so paths from rst_n are left to the layout's timing; every other path is reported.
 # Writes prelayout_sta.rpt (worst slack per corner) and the path reports beside it.
 source $::env(SCRIPTS_DIR)/load.tcl
+
+# find_timing_paths returns the worst path of each path group (one group per clock), so the
+# figure is the least slack over all of them: a block with two clocks reports its worse one.
+proc worst_slack {paths} {
+  set worst [sta::time_sta_ui [[lindex $paths 0] slack]]
+  foreach path $paths {
+    set slack [sta::time_sta_ui [$path slack]]
+    if {$slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
+}
 load_design 1_synth.odb 1_synth.sdc
 
 set data_starts [all_registers -clock_pins]
@@ -21,7 +34,7 @@ foreach corner_name $::env(CORNERS) {
   if {[llength $paths] == 0} {
     error "no constrained path at corner $corner_name"
   }
-  puts $summary "setup_slack $corner_name [format %.3f [sta::time_sta_ui [[lindex $paths 0] slack]]]"
+  puts $summary "setup_slack $corner_name [format %.3f [worst_slack $paths]]"
   report_checks -path_delay max -corner $corner_name -from $data_starts \
     -group_path_count 10 -endpoint_path_count 1 -fields {fanout cap slew} -digits 3 \
     > $::env(REPORTS_DIR)/prelayout_paths_$corner_name.rpt
@@ -41,7 +54,7 @@ foreach corner_name $::env(CORNERS) {
   if {[llength $paths] == 0} {
     error "no constrained path at corner $corner_name after buffering"
   }
-  puts $summary "setup_slack_buffered $corner_name [format %.3f [sta::time_sta_ui [[lindex $paths 0] slack]]]"
+  puts $summary "setup_slack_buffered $corner_name [format %.3f [worst_slack $paths]]"
   report_checks -path_delay max -corner $corner_name -from $data_starts \
     -group_path_count 2000 -endpoint_path_count 1 -fields {fanout} -digits 3 \
     > $::env(REPORTS_DIR)/prelayout_buffered_paths_$corner_name.rpt
