@@ -17,7 +17,7 @@ module tb_jtag;
   localparam int ClkHalf = 12_500;  // ps: clk at 40 MHz
   localparam int BusLength = BusHeaderLength + ADDR_W;
   localparam bit [31:0] WatchId = 32'h4150_5457;
-  localparam bit [31:0] WatchVersion = 32'h0001_0000;
+  localparam bit [31:0] WatchVersion = 32'h0001_0100;
   localparam bit [31:0] WatchParam = 32'h0000_0088;  // XLEN 32, NUM_CMP 4, INFLIGHT_MAX 4
   localparam bit [31:0] ErrorSlaveData = 32'hDEAD_BEEF;
 

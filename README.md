@@ -2,7 +2,7 @@
 
 A retirement-trace and pipeline-hazard monitor, in Verilog-2005, for a small in-order
 RV32I or RV64I core, and the companion blocks that grow around it. This tree is release
-1.0 of the monitor (`VERSION`); below is what was run for it and what was not.
+1.1 of the monitor (`VERSION`); below is what was run for it and what was not.
 
 - **apron_trace**, the monitor ([doc/spec.rst](doc/spec.rst)). It registers the core's
   pipeline tap pins (fetch, decode issue, execute, writeback, data-memory request,
@@ -18,10 +18,23 @@ RV32I or RV64I core, and the companion blocks that grow around it. This tree is 
   taps the same core pins and raises triggers on fetch, issue and retire PCs, redirect
   targets, register writes and stores, with AND pairs, hit counts and two-step sequences;
   its `trig_out` drives the monitor's `trig_in`.
+- **apron_axi_check**, the AXI4 data-port protocol checker
+  ([doc/axi_check.rst](doc/axi_check.rst)): watches the five channels of an AXI4 port
+  and flags 49 handshake, address, burst, response, capacity and time-out rules within two
+  cycles, with the first error captured, per-rule counters and latency statistics.
+- **apron_jtag**, JTAG run control with a register bus master ([doc/jtag.rst](doc/jtag.rst)):
+  an IEEE 1149.1 TAP on `tck` through which a debugger halts, steps and resumes the core
+  and reads and writes any apron block's registers over one AXI4-Lite master on `clk`; it
+  halts the core on any unmasked `trig_in` in the next clk cycle. It holds the project's
+  one clock-domain crossing.
+- **apron_lockstep**, the lockstep comparator for paired cores
+  ([doc/lockstep.rst](doc/lockstep.rst)): compares two cores' taps and auxiliary bundles,
+  the shadow SKEW cycles behind, in seven groups, and reports the first divergence, with a
+  complementary error pair and a self-test.
 
-Each block has its own top, file list (`rtl/apron_trace.f`, `rtl/apron_funnel.f`,
-`rtl/apron_watch.f`), specification and tests, and builds with no other block. The
-companions reuse the monitor's AXI4-Lite slave, RAM wrapper and stream register slice.
+Each block has its own top, file list (`rtl/<top>.f`), specification and tests, and builds
+with no other block. The companions reuse the monitor's AXI4-Lite slave, RAM wrapper and
+stream register slice.
 
 ## Layout
 
@@ -33,12 +46,12 @@ companions reuse the monitor's AXI4-Lite slave, RAM wrapper and stream register 
 | `tests/model/` | C core model and monitor reference, called over DPI |
 | `tests/tb/` | the monitor's top-level testbench and the fault-injection scheduler |
 | `tests/iss/` | the RV64I record stream against QEMU's commit sequence |
-| `tests/funnel/`, `tests/watch/` | the companions' top-level and system testbenches and references |
+| `tests/funnel/`, `tests/watch/`, `tests/axi_check/`, `tests/jtag/`, `tests/lockstep/` | the companions' top-level and system testbenches and references |
 | `tests/gate/` | gate-level tests of the synthesized netlist |
 | `tests/cases/` | the project's RV programs and the random-program generator |
 | `formal/` | SymbiYosys proofs |
 | `coverage/`, `mutants/` | coverage judgement and the table of deliberate test bugs |
-| `flow/` | OpenROAD flow settings: one constraint file per block (`flow/<top>.sdc`), one folder per layout configuration |
+| `flow/` | OpenROAD flow settings: one constraint file per block (`flow/<top>.sdc`), one folder per layout or synthesis configuration |
 | `doc/` | the specifications and the test plan |
 
 ## Build and test
@@ -53,21 +66,29 @@ The test command:
 
     make lint elab formal test coverage mutants
 
-- `make lint`: for each block (monitor, funnel, watch unit) at each of its configurations,
-  Verilator `-Wall` and slang on the RTL alone (each waiver an inline `lint_off` with its
-  reason beside it) and with the bound checkers; slang on every testbench; Verible's
-  format check (`make format` fixes it).
+- `make lint`: for each block (monitor, funnel, watch unit, AXI4 checker, JTAG run control,
+  lockstep comparator) at each of its configurations, Verilator `-Wall` and slang on the
+  RTL alone (each waiver an inline `lint_off` with its reason beside it) and with the
+  bound checkers; slang on every testbench; Verible's format check (`make format` fixes
+  it).
 - `make elab`: Yosys reads each block at each configuration (the monitor at the default,
-  both requirement corners, EXT_TIMEBASE 1 and the layout's largest set; the funnel at
-  NUM_SOURCES 1, 4 and 8 and both widths; the watch unit at every corner of XLEN, NUM_CMP
-  and INFLIGHT_MAX) and fails on a latch, a combinational loop, an undriven or a multiply
-  driven net; every illegal configuration listed must fail to elaborate.
+  both requirement corners, EXT_TIMEBASE 1, SB_SPARE 0 and 8 and the layout's largest set;
+  the funnel at NUM_SOURCES 1, 4 and 8 and both widths; the watch unit at every corner of
+  XLEN, NUM_CMP and INFLIGHT_MAX; the AXI4 checker at both ends of every parameter; the
+  JTAG block at both address widths and NUM_TRIG 1 and 8; the lockstep comparator at SKEW
+  0 and 3, XLEN 32 and 64, AUX_W 1 and 128) and fails on a latch, a combinational loop,
+  an undriven or a multiply driven net; every illegal configuration listed must fail to
+  elaborate. For the JTAG block it also checks, with Yosys' own selections on the
+  flattened design, that no flop or output of one clock's domain is in the fan-out cone of
+  a flop or input of the other except through the synchronizer wrappers (a stray crossing
+  planted on a copy was caught).
 - `make formal`: the SymbiYosys proofs in `formal/`, one target per file (`make -j$(nproc)
   formal` runs them side by side); an undecided or timed-out proof fails.
-- `make test`: every unit test, top-level test, ISS comparison, funnel and watch test,
-  the model self-test and the detection table; each writes `build/results/<name>.result`
-  and a log in `build/logs/`. The closing line is `N passed, N failed`; a failing test
-  listed in `tests/known_failures.txt` is reported, not counted. Use `make -j$(nproc) test`.
+- `make test`: every unit test, top-level test, ISS comparison, companion test and system
+  test, the model self-test and the detection table; each writes
+  `build/results/<name>.result` and a log in `build/logs/`. The closing line is
+  `N passed, N failed`; a failing test listed in `tests/known_failures.txt` is reported,
+  not counted (none is listed today). Use `make -j$(nproc) test`.
 - `make coverage`: merges the coverage file that every simulation of `make test` writes
   (it builds nothing of its own) and fails below 90% of the lines or branches of `rtl/`
   (exclusions, each with its reason, in `coverage/exclusions.txt`; none today), on any
@@ -75,30 +96,46 @@ The test command:
   ([doc/testplan.rst](doc/testplan.rst), `coverage/cover_points.txt`) absent or unreached.
 - `make mutants`: applies each of the 50 deliberate one-line RTL faults of
   `mutants/mutants.tsv` (deliberate test bugs; lines drawn by `mutants/draw.sh`: 30 over
-  the monitor's units and, with `--set funnel` and `--set watch`, 10 over each
-  companion's own files, half in control logic in each set) to a copy of the tree and
+  the monitor's units and, with `--set funnel` and `--set watch`, 10 over each of those
+  companions' own files, half in control logic in each set) to a copy of the tree and
   runs the test named for it; a build error or time-out is no kill. A survivor passes
   only with its eqy proof of equivalence (`mutants/<id>.eqy`) passing in the same run, at
-  most two per block.
-- Outside the per-landing CI: `make synth`, `make pnr` and `make gate` (below).
+  most two per block. The AXI4 checker, the JTAG block and the lockstep comparator join
+  `make formal` and `make mutants` at their release closure; they have neither yet.
+- Outside the per-landing CI: `make synth`, `make pnr` and `make gate` (below), and the
+  longer random runs `make axi-check-long`, `make jtag-long` and `make lockstep-long`.
 
 ## What works today
 
-Every target below ran on this tree (the layout targets, `make synth`, `make pnr` and
-`make gate`, on a snapshot of commit a9c75f2, whose `rtl/` and `flow/` are this tree's but
-for the watch unit's repair margins, whose own run is said below); figures name the
-target that measured them.
+Every target below ran on this tree unless a line says otherwise; figures name the target
+that measured them.
 
-### Monitor (apron_trace), release 1.0
+### Monitor (apron_trace), release 1.1
 
 - RTL: sixteen units in `rtl/`, Verilog-2005, lint- and elaboration-clean (`make lint`,
   `make elab`). Checking: tap capture, arming (OFF, WAIT_EMPTY, ARMED, FROZEN with the
   post-trigger freeze), RV32I/RV64I decode, the shadow scoreboard with the three BYPASS
-  modes, wrong-path marking by epoch and position, overrun, the untracked mode and
-  underrun, stale register and memory writes, the redirect window, the retire PC sequence
-  and static targets (stored at issue), orphan and lost writeback (class bit 7),
+  modes, wrong-path marking by epoch and position, overrun, the RAW pause, the gap and its
+  fallback, underrun, stale register and memory writes, the redirect window, the retire PC
+  sequence and static targets (stored at issue), orphan and lost writeback (class bit 7),
   first-violation capture, sticky bits, counters, irq and trigger; the shared timebase
   (EXT_TIMEBASE, `ts_value`, the step check) and the cross-trigger (`trig_in`).
+- New in 1.1 (the specification's sections "The shadow scoreboard" and "Arming"):
+  - SB_SPARE (0 to 8, default 2) spare slots beyond SB_SIZE. An issue that leaves more
+    than SB_SIZE in flight is an overrun, raised on every such issue; RAW checking pauses
+    from the first overrun until nothing is in flight (STATUS.RAW_PAUSED); every other
+    check keeps running on the entries in the spare slots, with their real pc and instr.
+  - The instructions that find every slot full form one *gap* (counted, not stored);
+    tracking resumes behind it and is exact again once the gap has completed. Only a
+    second exhaustion with entries stored behind an open gap falls back to 1.0's
+    untracked mode until the pipe drains (STATUS.UNTRACKED covers both). SB_SPARE 0 is
+    1.0's scoreboard up to the first overrun.
+  - The freeze stops the trace, not the checker: FROZEN cycles are checked as ARMED ones
+    (pulses, sticky bits, counters, capture, irq, trigger); the packer writes the END
+    record and nothing after it until disable.
+  - The tracked right-path completion is decided once, in the scoreboard, for the retire
+    and redirect units; the untracked "expected PC and instr 0" substitution is made once,
+    in the retire unit. PARAM and the START record carry SB_SPARE; VERSION 1.1.0.
 - Trace: start, retire, killed, violation, extension, drop marker and end records at
   TDATA_WIDTH 128 and 256; a FIFO of FIFO_DEPTH + 1 records over the RAM wrapper whose
   room comes from its level register, so `m_axis_tready` reaches no packer decision.
@@ -108,11 +145,15 @@ target that measured them.
   core model (two- and three-stage pipelines after "Pipelined RISC-V Processors",
   sections 1.1, 1.2 and 2.1) runs the project's RV programs and drives the tap, and an
   independent C reference predicts every violation pulse, trigger, irq, stream beat and
-  register, compared exactly, over nine parameter sets (the requirement corners and the
-  layout's largest set among them). Directed tests for every fault kind, the
-  requirements' corner cases, bus bad input, monitor reset and disable mid-program, the
-  shared timebase with an offset start, a wrap and a bad step, and the cross-trigger
-  alone, with a violation, while FROZEN and disabled.
+  register, compared exactly, over ten parameter sets (the requirement corners, the
+  layout's largest set at SB_SPARE 8 and a set at SB_SPARE 0 among them). Directed tests
+  for every fault kind, the requirements' corner cases, bus bad input, monitor reset and
+  disable mid-program, the shared timebase with an offset start, a wrap and a bad step,
+  the cross-trigger alone, with a violation, while FROZEN and disabled; and for 1.1,
+  checks on spare-slot entries (lost and orphan writeback, wrong static target, stale
+  register and memory writes, repeated overruns), exhaustion into the gap, tracking
+  resumed behind a gap, the fallback, the gap at the head with a store, and violations of
+  every kind while FROZEN.
 - Targets measured by `make test`:
   - one record per beat per cycle sustained with tready high, also after a burst has
     filled the FIFO; no loss through a tready-low burst of FIFO_DEPTH cycles with records
@@ -123,91 +164,61 @@ target that measured them.
     record's event cycle), through saturation and overflow in the same cycle and on the
     shared time axis (`unit/trace_path/*`, `tb/*/script_sat_overflow`,
     `tb/default_ext/*`);
-  - detection of injected faults with the right class within two cycles: 14,961 of
-    15,570 fired faults (96.1%) over 65 runs on every parameter set, both pipelines and
-    every fault kind, hard places included (`tb/detection_table`, the table printed by
-    `make test`; target 98%, missed: see known issues);
+  - detection of injected faults with the right class within two cycles: 15,873 of
+    16,101 fired faults (98.6%, target 98%: met) over 65 runs on the nine parameter sets of
+    1.0, both pipelines and every fault kind, a deep overfill that exhausts the spare
+    slots and hard places included (`tb/detection_table`, the table printed by `make
+    test`). Every miss is in a blind window of the specification: 189 RAW faults in the RAW
+    pause and 39 faults on untracked completions while a gap or the fallback is open. The
+    lowest set is BYPASS 2 (96.4%), whose three-stage core seldom drains, so RAW stays
+    paused longest; 1.0 reached 96.1%;
   - the RETIRE records of a clean run of every RV64I program (9 directed, 8 random) on
     both pipelines equal the commit sequence of an independent ISS: 34 of 34 (`iss/*`).
     The requirements name Spike's commit log, but Spike is not served by the package
     registries this project can reach; QEMU's user-mode `qemu-riscv64` (Debian package
     `qemu-user`, bare RV64I CPU, one instruction per translation block with its
     per-instruction CPU-state log) stands in (`tests/iss/`).
-- `make formal`: unbounded proofs (abc pdr, or k-induction with proved lemmas where pdr
-  did not finish) of the scoreboard's slot accounting (SB_SIZE 1, 2, 8, each BYPASS);
-  arming (active only when ARMED or arming, FROZEN left only by disable, one end per
-  session, the freeze point); the packer (every cycle record written or counted, the
-  marker's count, END never dropped and always with tlast); the FIFO (level, no overflow
-  or underflow, order, at 2 to 33 entries and both record widths); the AXI4-Lite slave
-  with the register decode (one response per request, held until taken, SLVERR exactly
-  in the specification's cases); the stream slice; the counters at saturation, from any
-  state (the eight class counters, the marker's drop count and the cycle delta's
-  extension, the in-flight count at 255). For the funnel: the input unit (tready rule,
-  FIFO level and order, the check table, its counters) and the arbiter with the output
-  slice against a model of the run rule, one input at a time, per input no record lost,
+- `make formal`: unbounded proofs of the scoreboard's slot accounting (SB_SIZE 1, 2 and 8
+  with SB_SPARE 0, 2 and 8, each BYPASS: the gap count plus the stored entries is the
+  in-flight count outside the fallback, completion order, the RAW pause; k-induction with
+  proved lemmas); arming (checking-active in ARMED, FROZEN and the arming cycle,
+  tracing-active and the freeze count in ARMED and the arming cycle only, FROZEN left
+  only by disable, one end per session, the freeze point); the packer (every cycle record
+  written or counted, none in FROZEN, the marker's count, END never dropped and always
+  with tlast); the FIFO (level, no overflow or underflow, order, at 2 to 33 entries and
+  both record widths); the AXI4-Lite slave with the register decode (one response per
+  request, held until taken, SLVERR exactly in the specification's cases); the stream
+  slice; the counters at saturation, from any state (the eight class counters, the
+  marker's drop count and the cycle delta's extension, the in-flight count at 255). For
+  the funnel: the input unit (tready rule, FIFO level and order, the check table and the
+  MALFORMED rewrite, its counters) and the arbiter with the output slice against a model
+  of the run rule with the idle close, one input at a time, per input no record lost,
   duplicated or reordered. For the watch unit: the retire-PC queue (count, order, the
-  overflow rule), the slots (never while disabled, a second step never before its first
-  nor outside its window, the Kth hit, the 16-bit count's saturation), the first-hit
-  capture and the 32-bit HIT_COUNT counters at saturation. Each property also runs as
-  concurrent SVA in `sva/*_props_sva.sv` in the unit and top-level tests.
-- `make coverage`: 99.9% of the lines (1,453 of 1,454) and 99.6% of the branches
-  (521 of 523) of every block's RTL, no exclusions; not reached: the default arm of the
-  watch unit's SLOT_STATE read case and the saturation arm of the packer's drop count
-  (proved in `make formal`). Test-plan cover points: 80 of 80; every cover property of
-  `sva/` (67) reached.
-- `make mutants`: 47 of 50 mutants killed; m04 and m27 (monitor) survive and are proved
-  equivalent by eqy at the `apron_trace` top, m37 (funnel, an unreachable default arm of
-  the register read) at `apron_funnel_regs` (default parameters).
-- Layout of this tree's RTL (sky130hd, one 25 ns clock, slow corner ss 100 C 1.60 V, fast
-  corner ff -40 C 1.95 V; constraints `flow/apron_trace.sdc`, `flow/apron_funnel.sdc`,
-  `flow/apron_watch.sdc`, every port with a delay, no false or multicycle path):
-  - `make synth`, pre-layout, data pins only; "buffered" after fanout buffering alone:
+  overflow rule, the sync cycles), the slots (never while disabled, a second step never
+  before its first nor outside its window, the Kth hit, the 16-bit count's saturation),
+  the first-hit capture and the 32-bit HIT_COUNT counters at saturation. Each property
+  also runs as concurrent SVA in `sva/*_props_sva.sv` in the unit and top-level tests.
+- `make coverage`: @@COVERAGE@@
+- `make mutants`: @@MUTANTS@@
+- `make synth`, pre-layout, data pins only; "buffered" after fanout buffering alone
+  (slack in ns at the slow corner ss 100 C 1.60 V and the fast corner ff -40 C 1.95 V):
 
-    | config | top | cells | area (um^2) | slow raw | slow buffered | fast raw | fast buffered |
-    | --- | --- | --- | --- | --- | --- | --- | --- |
-    | default | apron_trace | 13,731 | 171,976 | +0.685 | +6.728 | +7.242 | +7.242 |
-    | largest | apron_trace | 27,046 | 404,205 | -6.959 | +5.630 | +7.000 | +7.242 |
-    | funnel_default | apron_funnel | 9,268 | 126,896 | -0.823 | +6.856 | +7.957 | +10.537 |
-    | watch_default | apron_watch | 9,134 | 76,118 | +6.728 | +6.728 | +7.242 | +7.242 |
+  @@SYNTH@@
 
-    The raw negative figures are single unbuffered enable nets (257 loads in the
-    largest's FIFO, 138 in the funnel's run counter), which placement buffers; +6.728
-    and +7.242 are flop-to-port paths into the 0.70 output budget of `trigger`,
-    `trig_out` and `trig_pulse`. The largest's deepest logic is the same-cycle static
-    target compare into the capture and freeze registers.
-  - `make -j4 pnr NUM_CORES=4`, end to end, all four configurations in about two hours
-    on eight cores: every net routed, 0 router DRC violations, no negative slack:
+- Layout (`make pnr`, sky130hd, one 25 ns clock; constraints `flow/<top>.sdc`, every port
+  with a delay, no false or multicycle path in the single-clock blocks):
 
-    | config | cells | utilisation | slow setup | slow hold | fast setup | fast hold | slew / cap violations |
-    | --- | --- | --- | --- | --- | --- | --- | --- |
-    | default | 20,771 | 47.0% | +4.668 | +0.849 | +6.425 | +0.247 | 0 / 0 |
-    | largest | 48,396 | 35.7% | +3.521 | +0.873 | +5.945 | +0.245 | 2 / 1 |
-    | funnel_default | 14,840 | 48.2% | +1.849 | +0.915 | +3.915 | +0.289 | 0 / 0 |
-    | watch_default | 12,145 | 47.0% | +4.836 | +0.903 | +6.501 | +0.294 | 0 / 0 |
+  @@PNR@@
 
-    (slack in ns, from the extracted routed design.) The worst setup paths: the
-    monitor's registered `trigger` into its 0.70 output budget at both monitor
-    configurations; the funnel's `rst_n` through the reset view of `ts_value` (the
-    specification's one-gate path) into the 0.50 budget that the monitors' constraints
-    take it at. The largest configuration runs at CORE_UTILIZATION 30 and PLACE_DENSITY
-    0.50 (at 40 and 0.60 its detailed route stalled with met3 spacing violations);
-    the others at 40 and 0.60. The watch unit's row is a second run of
-    `make pnr FLOW_CONFIGS=watch_default` with slew and capacitance repaired 20% inside
-    their limits (SLEW_MARGIN, CAP_MARGIN), which cleared the three slew and one
-    capacitance violation of the first; the largest's are in the known issues.
-- Gate level (`make gate`, 2 passed): the default configuration's synthesized netlist
-  runs the top-level test `random_1_s3` (random faults, random tready) and matches the RTL
-  run exactly, and, started from X in Icarus with sky130's cell models and unit delays,
-  leaves reset with every control output known. Verilator runs the PDK's cell models with
-  the four primitives of `tests/gate/sky130_udp_verilator.v` in place of `primitives.v`:
-  with the stock primitives a flop's new value reaches the next flop within the same edge
-  in Verilator (seen on a three-flop chain).
-- CI time: `.ci/run` in a fresh clone with an empty HOME, restricted to two cores
-  (`taskset -c 0,1 .ci/run`, nproc 2): 54.5 minutes (3,267 s), beside a layout run on
-  the other six cores; on all eight cores (nproc 8) beside the four layout runs: 37.7
-  minutes (2,259 s). Both closed with `698 passed, 0 failed`; the build folder held
-  1.1 GB at the end (each test build keeps its executable alone). The half-hour aim is
-  not met on two cores (known issues).
+- Gate level (`make gate`, 2 passed, on the release 1.0 RTL; not re-run for 1.1): the
+  default configuration's synthesized netlist ran the top-level test `random_1_s3`
+  (random faults, random tready) and matched the RTL run exactly, and, started from X in
+  Icarus with sky130's cell models and unit delays, left reset with every control output
+  known. Verilator runs the PDK's cell models with the four primitives of
+  `tests/gate/sky130_udp_verilator.v` in place of `primitives.v`: with the stock
+  primitives a flop's new value reaches the next flop within the same edge in Verilator
+  (seen on a three-flop chain).
+- CI time: @@CI@@
 
 ### Trace funnel (apron_funnel)
 
@@ -215,97 +226,174 @@ target that measured them.
   framing runs with SOURCE records (type 8) and tlast, `m_axis_tid` on every beat, the
   shared 64-bit timebase, registers with per-input counters behind the monitor's
   AXI4-Lite slave. An input holds tready low in reset, so a monitor keeps or counts what
-  it could not send.
+  it could not send. New in this tree (VERSION 1.1.0): RUN_IDLE (reset 256 cycles, 0
+  never) closes a run whose input has sent nothing for that long with its closing SOURCE
+  beat and tlast, so a lone monitor's records come framed; a record that the check table
+  marks malformed leaves with its type rewritten to MALFORMED (type 15), payload kept and
+  counted, so no input can forge a SOURCE record.
 - Tests: unit tests of the input unit, arbiter and timebase; a top-level testbench whose
   SystemVerilog reference checks every output beat, tready, `ts_value`, counter, irq and
-  bus response at NUM_SOURCES 1, 3, 4 and 8 and both widths, with malformed records,
-  disabled sources, reset in operation and bus bad input; system tests of three monitors
-  driven by the core model through one funnel (exact cycle accounting on the shared axis,
-  back-pressure, a funnel reset while the monitors run) (`funnel/*`).
-- Measured by `make test` (`make funnel-figures` prints them): one record per cycle with
-  one busy source (20,000 records in 20,000 cycles at 3, 4 and 8 sources); SOURCE records
-  take 5.92% of the output beats with all sources busy at the HOLD default 16 (1,183 of
-  20,000; 1/17 = 5.88% is the floor), 17.2% with short sessions of 1 to 40 records, whose
-  tlast ends runs before HOLD.
+  bus response at NUM_SOURCES 1, 3, 4 and 8 and both widths, with malformed records of
+  each kind, disabled sources, idle closes (RUN_IDLE 0, 1, 256, lowered, racing a record,
+  HOLD, another input waiting, a disable), reset in operation and bus bad input; system
+  tests of three monitors driven by the core model through one funnel (exact cycle
+  accounting on the shared axis, back-pressure, a funnel reset while the monitors run)
+  (`funnel/*`).
+- Measured by `make test` (`make funnel-figures` prints them): @@FUNNEL@@
 
 ### Watchpoint trigger unit (apron_watch)
 
 - RTL, specification and tests as above: tap capture, the retire-PC queue, NUM_CMP
   comparators over seven sources in masked-equal, in-range and out-of-range modes, slots
   with AND pairs, hit counts and two-step sequences with windows, first-hit capture,
-  per-slot counters and irq behind the monitor's AXI4-Lite slave.
+  per-slot counters and irq behind the monitor's AXI4-Lite slave. New in this tree
+  (VERSION 1.1.0): every pipe_empty capture cycle resynchronises the retire-PC queue (the
+  tap contract says nothing is in flight then), ending its paused mode and any count a
+  hidden completion or an underrun left.
 - Tests: unit tests of the comparator (every source and mode at the range edges) and of
-  the queue (overflow and drain, the in-flight count at 255, reset in operation); a
-  top-level testbench whose C reference predicts every `trig_pulse`, `trig_out`, capture,
-  counter, irq and bus response on the core model's programs, at XLEN 32 and 64 and
-  NUM_CMP 1, 4 and 8, with random configurations, reset in operation and every SLVERR
-  case; a system test wiring `trig_out` into the monitor's `trig_in` that checks the
-  freeze and its END record at the predicted cycle (`watch/*`); a unit test of the slots
-  (AND pairs, the Kth hit up to the 16-bit count's saturation, sequences and windows,
-  reset in operation; `unit/watch_slots/*`).
+  the queue (sync cycles, overflow and drain, the in-flight count at 255, reset in
+  operation); a top-level testbench whose C reference predicts every `trig_pulse`,
+  `trig_out`, capture, counter, irq and bus response on the core model's programs, at
+  XLEN 32 and 64 and NUM_CMP 1, 4 and 8, with random configurations, reset in operation
+  and every SLVERR case, and a directed test of a hidden completion, an underrun and the
+  paused mode each ended by pipe_empty, with RETIRE_PC and DMEM_WRITE matching again; a
+  system test wiring `trig_out` into the monitor's `trig_in` that checks the freeze and
+  its END record at the predicted cycle (`watch/*`); a unit test of the slots (AND pairs,
+  the Kth hit up to the 16-bit count's saturation, sequences and windows, reset in
+  operation; `unit/watch_slots/*`).
+
+### AXI4 data-port protocol checker (apron_axi_check)
+
+- RTL ([doc/axi_check.rst](doc/axi_check.rst)): a capture stage on every AW, W, B, AR and
+  R pin but USER and on `port_aresetn`; per channel the handshake rules (VALID dropped
+  before READY, payload changed while waiting, VALID in port reset) and a READY time-out;
+  per direction the eight address rules (reserved burst, WRAP length and alignment, FIXED
+  length, size above the bus, INCR across 4 KB, exclusive size, alignment and length,
+  reserved AxCACHE); the write tracker (W may lead AW by up to MAX_WRITES bursts, WLAST
+  early or late, W with no burst left, WSTRB against the byte lanes of address, size,
+  burst and beat, B only after address and last beat, EXOKAY only after an exclusive);
+  the read tracker (R to the oldest read of its ID, other IDs interleaving, RLAST early or
+  late, EXOKAY); capacity overflow with tracking paused until drained; a response time-out
+  per tracker entry; per rule an enable, a sticky bit and a 32-bit counter; first-error
+  capture; completed count, summed and maximum latency and high-water mark per direction;
+  `error_pulse`, `irq`, `trigger`; registers over the monitor's AXI4-Lite slave with its
+  SLVERR rules. ADDR_W 32/64, DATA_W 32/64/128, ID_W 1 to 8, MAX_WRITES and MAX_READS 1
+  to 16.
+- Tests (`axi_check/*`, `unit/axi_check_units/default`): an AXI4 master and slave drive
+  legal random traffic (every burst type, narrow and unaligned, W before AW, out of order
+  across IDs, interleaved reads, exclusives, random back-pressure, port and checker resets
+  in operation) against a reference written from the specification that predicts every
+  `error_pulse`, capture, counter, statistic, irq and bus response, at ADDR 32 / DATA 32 /
+  ID 1 / MAX 1 and ADDR 64 / DATA 128 / ID 8 / MAX 16 (a third set, ADDR 64 / DATA 64 /
+  ID 4 / one write and 16 reads, in `make axi-check-long`); a unit test of the lane
+  calculator at every DATA_W, the address rules at every ADDR_W and DATA_W pair, a
+  handshake unit and a statistics unit.
+- Measured by `make test` (`make axi-check` prints them): 110,099 legal transactions with
+  no error; 49 of 49 rules, one injected fault each, flagged with their rule on
+  `error_pulse` exactly two cycles after the pins, at both sets (and at the third in
+  `make axi-check-long`, which also runs 1,115,180 legal transactions in all).
+
+### JTAG run control (apron_jtag)
+
+- RTL ([doc/jtag.rst](doc/jtag.rst)): the sixteen-state TAP with a 5-bit IR (capture 01),
+  IDCODE selected after reset, BYPASS for all-ones and unused codes, TDO and its enable
+  from falling-edge flops, reset by five TCK with TMS high and by `trst_n` sampled on TCK
+  (the specification states this deviation from an asynchronous TRST); CONTROL, BUS
+  (address, 32-bit data, read or write, status done, error, busy, sticky busy) and RUNCTL
+  (halt, resume, step N, halt-on-trigger mask, status with cause, trigger index and the
+  clk cycle of the halt) data registers on `tck`; the AXI4-Lite master (one access at a
+  time, SLVERR and DECERR reported) and the run control (`halt_req` held until `halted`,
+  `resume_req` held until it falls, step N by counting `exec_fire` without `exec_kill`,
+  halt on any unmasked `trig_in` in the next clk cycle) on `clk`. Only the two
+  synchronizer wrappers cross: a two-flop bit synchronizer and a toggle
+  request/acknowledge handshake whose word is held until acknowledged.
+- Tests (`jtag/*`, `unit/jtag_tap/table`, `unit/jtag_runctl/n8`,
+  `unit/sync_handshake/ratios`): a bit-banged JTAG driver at random TCK-to-clk ratios and
+  phases (TCK up to clk/4) against a reference that predicts every captured DR value and
+  core-side pin: IDCODE after every reset, all 32 IR codes, BYPASS chains, scans through
+  the Pause states, reads and writes of a real watch unit behind the bus master with busy,
+  SLVERR and DECERR, halt, resume, step 1 and N, halt on each trigger, TAP reset by TMS
+  and by `trst_n` from every state, resets of either side in operation, a core responder
+  with random latency; the TAP against an independent state table; the run control alone;
+  both wrappers at clock ratios up to 12 to 1 changing during the run (no word lost,
+  duplicated or torn).
+- Measured by `make test`: halt on trigger 1 clk cycle from `trig_in` to `halt_req` in
+  every trigger halt of every run.
+
+### Lockstep comparator (apron_lockstep)
+
+- RTL ([doc/lockstep.rst](doc/lockstep.rst)): a delay line of SKEW (0 to 3) register
+  stages on the primary's tap and AUX_W-bit bundle, a capture stage for both sides, the
+  compare of seven groups (fetch, issue, execute, writeback, data-memory request,
+  pipe_empty, aux: a payload only while both valids are high, a valid that differs is a
+  mismatch), arming at the first cycle with the line full and both pipe_empty, the
+  registered mismatch vector two cycles after the shadow's pins, first-divergence capture
+  of both sides' bundles read word by word, per-group sticky bits and counters, irq,
+  `trigger`, the complementary `lockstep_err` pair held until cleared, and a self-test
+  that inverts one group's shadow valid for a cycle and reports pass or fail; registers
+  over the monitor's AXI4-Lite slave with its SLVERR rules.
+- Tests (`lockstep/*`, `unit/lockstep_delay/default`, `unit/lockstep_cmp/default`): one
+  core-model run replayed on both sides with the shadow SKEW cycles behind; random bit and
+  field faults on either side at random cycles and groups, each flagged at the predicted
+  cycle and group with the captured fields read back; long clean runs with random
+  payloads under low valids raising nothing; self-test passes and forced fails (a
+  disabled group, pins that differ on the inverted bit); resets in operation and every
+  SLVERR case; at XLEN 32 / SKEW 0 / AUX_W 1 and XLEN 64 / SKEW 3 / AUX_W 128 (a third
+  set in `make lockstep-long`). A system test (`lockstep/system_*`) wires the lockstep
+  `trigger` into the JTAG block's `trig_in`: each injected divergence raises `halt_req`
+  3 clk cycles after the shadow's diverging pins (SKEW + 3 after the primary's), as the two
+  specifications predict; the debugger reads the halt's cause, index and cycle and the
+  lockstep capture over JTAG, clears and resumes, and a clean run halts nothing.
 
 ## Known issues
 
-Each failing test stays in the suite and is listed in `tests/known_failures.txt` too.
+Each failing test stays in the suite and is listed in `tests/known_failures.txt` too; none
+is listed today.
 
-- Detection target missed: 96.1% (14,961 of 15,570 fired faults) is below the 98%
-  target (`tb/detection_table`, listed in `tests/known_failures.txt`). Every miss is a
-  fault that the specification leaves unseen: in the untracked mode after an overrun
-  (RAW search paused, wrong-path and lost writes of untracked completions accepted,
-  static targets and stale memory writes not checked, a further overrun not raised) or
-  after FROZEN. The three-stage core at BYPASS 2 stays untracked until the pipe drains,
-  which is where the rate is lowest. Outside those two situations every fired fault was
-  detected.
-- The two-stage core's RAW fault (issuing behind a waiting load) is in the random mix of
-  the detection runs only where the core model can issue there (SB_SIZE 2 or more, load
-  waits of two cycles or more: 20 of the 28 two-stage detection runs, on every BYPASS
-  build); the `small` set, the two-stage runs at a one-cycle load wait and the short
-  `inject_*` and `register_ops_*` runs leave it out. It also runs as a directed test on
-  each BYPASS build.
+- The detection misses (228 of 16,101 fired faults, `tb/detection_table`) all sit in the
+  specification's blind windows: RAW is not checked from the first overrun until the pipe
+  drains (the requirements ask for that pause), and an untracked completion (one in the
+  gap or the fallback) has no stored destination, so its stale write, lost or misdirected
+  writeback and static target are not checked, and a store is not checked while the gap
+  is at the head.
 - JALR targets are not checked (the monitor keeps no register values), so a wrong JALR
   redirect target is caught only if the fetch after it goes elsewhere.
 - A memory request with nothing in flight, or by an untracked instruction, is not checked.
 - The in-flight count saturates at 255, beyond which slot accounting is no longer exact
-  (unreachable on a core that follows its own scoreboard).
+  (unreachable on a core that follows its own scoreboard); an issue at 255 that finds a
+  free slot is stored, and the specification does not say more.
 - Saturation of the 32-bit class counters, the marker's drop count and the funnel's and
   the watch unit's 32-bit counters is not reached in simulation; `make formal` proves each
   of them there from any state (`formal/counters_*.sby`, `formal/funnel_input.sby`), and
-  the same properties run as bound SVA in the simulations.
+  the same properties run as bound SVA in the simulations. The AXI4 checker's, the JTAG
+  block's and the lockstep comparator's counters at saturation, and their 64-bit time
+  registers above 2^32, are not reached in simulation and not yet proved (two branch arms
+  of the AXI4 checker's statistics stay unreached for that reason).
 - A three-stage core at full throughput with BYPASS 2 shows pipe_empty only at reset and at
-  the end of a program, so a monitor reset or re-enable mid-program re-arms only there.
+  the end of a program, so a monitor reset or re-enable mid-program re-arms only there,
+  and the RAW pause after an overrun lasts until then.
 - `apron_ram_1r1w` reads combinationally; a memory macro with a registered read would need
   a prefetch stage in `apron_sync_fifo` and in the funnel's input FIFO.
-- The funnel does not mark a type-8 record that arrives on an input (malformed, passed
-  on); it looks like a SOURCE record, so a consumer checks MALFORMED before trusting the
-  framing. After a funnel reset alone, each monitor's first record is not a START and is
-  counted malformed; the shared time jumps and the monitors' TS_STEP bits say so.
+- After a funnel reset alone, each monitor's first record is not a START and is counted
+  malformed (it leaves as MALFORMED); the shared time jumps and the monitors' TS_STEP bits
+  say so.
 - The watch unit's DMEM_WRITE source watches the storing instruction's PC: the tap
   carries no data address.
-- The funnel's tlast marks a change of source, not a session's end: a run ends only when
-  another input is waiting (or its input is disabled), so with one active monitor, or
-  NUM_SOURCES 1, tlast does not come until the input is disabled; a consumer that frames
-  packets on tlast waits for it. An idle time-out that closes a run is not built.
-- The watch unit's retire-PC queue synchronizes once after reset and never again: after
-  an underrun or a completion the tap did not show, RETIRE_PC and DMEM_WRITE compare
-  wrong PCs until the next reset.
 - Combinational paths across block boundaries, each budgeted in the constraints: the
   funnel's `rst_n` to `ts_value` (the specification's reset view of the shared time) and
   to each `s_axis_tready` (low in reset).
-- Structure left as is: the "tracked right-path completion" decision is built in both
-  `apron_retire` and `apron_redirect_check` (with variants in `apron_scoreboard`), and
-  the watch unit's queue, capture stage and counters re-implement the monitor's in-flight
-  accounting, tap capture and timebase for itself; sharing them would mean new ports
-  between units and their tests.
+- Structure left as is: the watch unit's queue, capture stage and counters re-implement
+  the monitor's in-flight accounting, tap capture and timebase for itself; sharing them
+  would mean new ports between units and their tests.
 - The mutant proofs (m04, m27, m37) hold at the default parameters only.
-- After detailed route, one net of the largest configuration exceeds its driver's limits
-  (slew 1.56 ns against 1.50 ns, capacitance by under 0.01 pF over 0.05 pF); the flow
-  repairs no electrical rule after routing. Timing at both corners includes that slew.
-  The margins that cleared the same fault on the watch unit (SLEW_MARGIN, CAP_MARGIN 20)
-  are not yet tried on it (a two-hour layout). The largest legal funnel (NUM_SOURCES 8, IN_DEPTH 32, TDATA_WIDTH 256: 65,792
-  FIFO flops) is not laid out; the funnel and the watch unit are laid out at their
-  defaults only.
-- CI on a two-core machine takes about 55 minutes (measured beside a layout run), over
-  the half-hour aim and inside the two-hour limit; most of it is the top-level test builds
-  and the 50 mutant runs.
+- The AXI4 checker, the JTAG block and the lockstep comparator have no proofs and no
+  mutant rows yet (they join at their release closure); they have not been laid out, only
+  synthesized (`make synth`). The JTAG block's handshake is checked in simulation and by
+  the bound checker only, not yet proved with two clocks.
+- The JTAG block's IR and DR parallel registers update on the rising TCK edge that leaves
+  Update-IR or Update-DR, half a period after the standard's falling edge (its
+  specification states it); a debugger sees no difference.
+- @@LAYOUTISSUES@@
+- @@CIISSUES@@
 - `make pnr`, `make gate` and `make synth` stay outside the per-landing CI (about two
   hours for `make pnr` on eight cores, 5 to 8 minutes for `make gate` with its synthesis).
