@@ -198,27 +198,82 @@ that measured them.
   before its first nor outside its window, the Kth hit, the 16-bit count's saturation),
   the first-hit capture and the 32-bit HIT_COUNT counters at saturation. Each property
   also runs as concurrent SVA in `sva/*_props_sva.sv` in the unit and top-level tests.
-- `make coverage`: @@COVERAGE@@
-- `make mutants`: @@MUTANTS@@
+- `make coverage`: 99.96% of the lines (2,688 of 2,689) and 99.4% of the branches (1,035 of
+  1,041) of every block's RTL, no exclusions; not reached: the default arm of the watch
+  unit's SLOT_STATE read case (a line and a branch), the saturation arms of the packer's
+  drop count, the funnel's idle count and the AXI4 checker's completed count and latency
+  sum (the first proved in `make formal`, the others not yet), and the JTAG bus master's
+  wait for a response handshake still busy, which the specification's TCK of at most
+  clk/4 leaves unreachable. Test-plan cover points: 226 of 226; every cover property of
+  `sva/` (234) reached.
+- `make mutants`: 47 of 50 mutants killed (30 monitor rows, re-pointed where the 1.1
+  changes moved their lines, none redrawn since no drawn statement was removed; 10 funnel,
+  10 watch); m04 and m27
+  (monitor) survive and are proved equivalent by eqy at the `apron_trace` top, m37 (funnel,
+  an unreachable default arm of the register read) at `apron_funnel_regs` (default
+  parameters).
 - `make synth`, pre-layout, data pins only; "buffered" after fanout buffering alone
   (slack in ns at the slow corner ss 100 C 1.60 V and the fast corner ff -40 C 1.95 V):
 
-  @@SYNTH@@
+  | config | top | cells | area (um^2) | slow raw | slow buffered | fast raw | fast buffered |
+  | --- | --- | --- | --- | --- | --- | --- | --- |
+  | default | apron_trace | 15,006 | 183,201 | -0.742 | +6.728 | +7.242 | +7.242 |
+  | largest | apron_trace | 31,371 | 464,633 | -7.399 | +5.624 | +6.994 | +7.242 |
+  | funnel_default | apron_funnel | 9,340 | 127,272 | +0.814 | +6.515 | +8.419 | +10.641 |
+  | watch_default | apron_watch | 9,602 | 77,064 | +6.728 | +6.728 | +7.242 | +7.242 |
+  | axi_check_largest | apron_axi_check | 49,614 | 389,123 | +4.227 | +4.710 | +7.242 | +7.242 |
+  | jtag_default | apron_jtag | 3,636 | 31,236 | +10.111 | +10.111 | +11.745 | +11.745 |
+  | lockstep_default | apron_lockstep | 6,676 | 64,610 | +6.439 | +6.439 | +7.207 | +7.207 |
+
+  (`make synth FLOW_CONFIGS="..."` on this tree; the largest monitor set is SB_SIZE 8 with
+  SB_SPARE 8 at XLEN 64, the AXI4 checker's largest ADDR_W 64, DATA_W 128, ID_W 8 and 16
+  writes and reads.) The raw negative figures are single unbuffered enable nets (257 loads
+  in the largest's FIFO, 128 on the default's stream-slice enable from `m_axis_tready`),
+  which buffering clears; +6.728 and +7.242 are flop-to-port paths into the 0.70 output
+  budget of `trigger`, `trig_out` and `trig_pulse`. The worst buffered paths are `m_axis_tready` into the stream slice
+  (largest) and the AXI4 checker's register-bus read. The JTAG block is timed with both
+  clocks (clk 25 ns, tck 100 ns, asynchronous groups with the handshakes' held words
+  bounded to one clk period, the one timing exception, in `flow/apron_jtag.sdc`); its
+  figure is the worse of the two clocks, clk (tck: +19.228 slow, +19.742 fast).
 
 - Layout (`make pnr`, sky130hd, one 25 ns clock; constraints `flow/<top>.sdc`, every port
   with a delay, no false or multicycle path in the single-clock blocks):
 
-  @@PNR@@
+  `make pnr NUM_CORES=4 FLOW_CONFIGS="default largest"` on a snapshot of the monitor's
+  release 1.1 work taken before it was merged here; every file of `rtl/apron_trace.f`,
+  the defines and the two configurations' flow settings were compared with this tree's
+  and are identical. Every net routed, 0 router DRC violations, no negative slack, no
+  slew, capacitance or fanout violation:
 
-- Gate level (`make gate`, 2 passed, on the release 1.0 RTL; not re-run for 1.1): the
-  default configuration's synthesized netlist ran the top-level test `random_1_s3`
-  (random faults, random tready) and matched the RTL run exactly, and, started from X in
-  Icarus with sky130's cell models and unit delays, left reset with every control output
-  known. Verilator runs the PDK's cell models with the four primitives of
-  `tests/gate/sky130_udp_verilator.v` in place of `primitives.v`: with the stock
-  primitives a flop's new value reaches the next flop within the same edge in Verilator
-  (seen on a three-flop chain).
-- CI time: @@CI@@
+  | config | cells | utilisation | slow setup | slow hold | fast setup | fast hold | slew / cap violations |
+  | --- | --- | --- | --- | --- | --- | --- | --- |
+  | default | 22,485 | 47.0% | +4.483 | +0.905 | +6.346 | +0.285 | 0 / 0 |
+  | largest | 55,729 | 35.7% | +4.090 | +0.884 | +6.182 | +0.255 | 0 / 0 |
+
+  (slack in ns, from the extracted routed design.) The worst setup path of both is the
+  monitor's registered `trigger` into its 0.70 output budget. The largest configuration
+  (SB_SIZE 8 + SB_SPARE 8, XLEN 64, FIFO_DEPTH 32, TDATA_WIDTH 256) runs at
+  CORE_UTILIZATION 30 and PLACE_DENSITY 0.50, and both monitor configurations repair slew
+  and capacitance 20% inside their limits (SLEW_MARGIN, CAP_MARGIN), which cleared the
+  largest's post-route slew and capacitance violations of 1.0. The funnel and the watch
+  unit were laid out at their defaults on their 1.0 RTL (`make pnr FLOW_CONFIGS=
+  "funnel_default watch_default"`: every net routed, 0 DRC, worst setup +1.849 and +4.836
+  ns slow, hold positive at both corners, no slew or capacitance violation); their 1.1
+  changes (RUN_IDLE, MALFORMED, the queue's sync cycles) are synthesized above but not
+  laid out again.
+
+- Gate level (`make gate`, 2 passed, on this tree): the default configuration's
+  synthesized netlist ran the top-level test `random_1_s3` (random faults, random tready)
+  and matched the RTL run exactly, and, started from X in Icarus with sky130's cell models
+  and unit delays, left reset with every control output known. Verilator runs the PDK's
+  cell models with the four primitives of `tests/gate/sky130_udp_verilator.v` in place of
+  `primitives.v`: with the stock primitives a flop's new value reaches the next flop within
+  the same edge in Verilator (seen on a three-flop chain).
+- CI time: `.ci/run` in a fresh clone with an empty HOME, restricted to two cores
+  (`taskset -c 0,1`, nproc 2), beside two layout runs and other builds on the other six:
+  74.2 minutes (4,454 s), closing with `780 passed, 0 failed`; the build folder held 1.2
+  GB at the end. An eight-core run was not timed on its own (the one made shared the
+  machine with the layouts and the two-core run).
 
 ### Trace funnel (apron_funnel)
 
@@ -239,7 +294,11 @@ that measured them.
   tests of three monitors driven by the core model through one funnel (exact cycle
   accounting on the shared axis, back-pressure, a funnel reset while the monitors run)
   (`funnel/*`).
-- Measured by `make test` (`make funnel-figures` prints them): @@FUNNEL@@
+- Measured by `make test` (`make funnel-figures` prints them): one record per cycle with
+  one busy source (20,000 records in 20,000 cycles at 3, 4 and 8 sources); SOURCE records
+  take 5.92% of the output beats with three sources busy at the HOLD default 16 (1,183 of
+  20,000; 1/17 = 5.88% is the floor), 5.91% with four and eight, and 16.9% with short
+  sessions of 1 to 40 records (3,373 of 20,000), whose tlast ends runs before HOLD.
 
 ### Watchpoint trigger unit (apron_watch)
 
@@ -393,7 +452,12 @@ is listed today.
 - The JTAG block's IR and DR parallel registers update on the rising TCK edge that leaves
   Update-IR or Update-DR, half a period after the standard's falling edge (its
   specification states it); a debugger sees no difference.
-- @@LAYOUTISSUES@@
-- @@CIISSUES@@
+- The funnel and the watch unit are laid out at their defaults on their 1.0 RTL only; the
+  largest legal funnel (NUM_SOURCES 8, IN_DEPTH 32, TDATA_WIDTH 256: 65,792 FIFO flops)
+  is not laid out.
+- CI on a two-core machine takes 74.2 minutes, inside the 75-minute limit by under a
+  minute and over the half-hour aim; most of it is the Verilator builds (about 100 test
+  builds and the 50 mutant builds). The next block that adds tests needs that time back
+  first.
 - `make pnr`, `make gate` and `make synth` stay outside the per-landing CI (about two
   hours for `make pnr` on eight cores, 5 to 8 minutes for `make gate` with its synthesis).
