@@ -168,7 +168,8 @@ test, else a *core error*.
   {``err_reg``, ``err_n_reg``}; each register has its own driver so that a stuck output
   shows as 00 or 11.
 * **IRQ_STATUS.MISMATCH** is set by a core error; **IRQ_STATUS.SELFTEST** by the end of a
-  self-test (ST_DONE rising). ``irq`` is the registered OR of IRQ_STATUS and IRQ_ENABLE.
+  self-test (ST_DONE rising). ``irq`` is the registered OR of the bits of IRQ_STATUS AND
+  IRQ_ENABLE.
 
 Self-test
 =========
