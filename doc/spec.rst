@@ -235,8 +235,19 @@ In flight. An instruction is in flight from the end of its issue cycle to the en
 completion cycle. ``tap_pipe_empty`` may be high in a cycle in which an instruction
 issues (and, on a two-stage core, completes).
 
+Instruction width. Every issued instruction is 32 bits (``tap_decode_instr[1:0]`` =
+2'b11); compressed instructions are not supported.
+
 Prediction. The front end predicts PC + 4, as in both reference documents, so every
 control transfer that leaves the sequential path is an execute redirect.
+
+Traps. An exception shows as the completion, without kill and with no register write, of
+the trapping instruction, redirecting to the handler; an interrupt as the redirect to the
+handler of an instruction that completes as usual. No violation is raised for an
+exception of ECALL, EBREAK, an unknown (illegal) instruction or an instruction without a
+destination that is not a BRANCH or JAL, nor for an interrupt taken on an instruction
+that is not a BRANCH or JAL. On a stored entry, an exception of an instruction with a
+destination raises LOST_WB, and a trap on a BRANCH or JAL raises PCSEQ (rule (d)).
 
 x0. A writeback with ``tap_wb_rd`` = 0 is not a register write and is ignored by every
 check. A **register write** is ``tap_wb_en`` with ``tap_wb_rd`` not 0; the test is made
@@ -330,8 +341,10 @@ first program with no software. Transitions happen at the end of a cycle.
   in the session. It leaves MODE.POST_COUNT more tracing-active cycles: the last
   tracing-active cycle is *t* + POST_COUNT and the state is FROZEN from the cycle after,
   which is the end cycle of the session (end record, reason freeze; IRQ_STATUS.FROZEN
-  set). A later freeze trigger does not move the freeze point; a violation trigger and a
-  cross-trigger in the same cycle are one freeze trigger. FROZEN is left only by disable.
+  set). A disable in force in the last tracing-active cycle wins: the session ends by
+  disable (END reason 1) and IRQ_STATUS.FROZEN is not set. A later freeze trigger does
+  not move the freeze point; a violation trigger and a cross-trigger in the same cycle are
+  one freeze trigger. FROZEN is left only by disable.
 * **FROZEN stops the trace, not the checker** (release 1.1). From the end cycle of the
   freeze the packer writes the END record (reason freeze) and nothing after it until
   disable, as in 1.0 (a drop marker still waiting goes before the END, as always). Every
@@ -354,7 +367,7 @@ Decode
 ``apron_rv_decode`` is combinational. An instruction is *known* when it is a base
 RV32I instruction (or, at XLEN = 64, RV64I) with legal fields and every register index
 its format uses is below NREGS. Unknown instructions take a slot with no sources and no
-destination and are not checked beyond slot accounting; ``instr[1:0]`` must be 2'b11.
+destination and are not checked beyond slot accounting.
 
 ============  ============================================  ===========  =====  =====  ======
 opcode        legal encodings                               kind         rs1    rs2    rd
@@ -383,7 +396,7 @@ SYSTEM        exactly 0x00000073 (ECALL) or 0x00100073      SYSTEM       --     
 ============  ============================================  ===========  =====  =====  ======
 
 Everything else is unknown (kind UNKNOWN), including CSR instructions, FENCE.I and all
-of the M, A, F, D and C extensions. A destination of x0 is no destination
+of the M, A, F and D extensions. A destination of x0 is no destination
 (``dec_rd_used`` = 0). A source of x0 is reported as used but never matches.
 
 Kinds (3 bits): OTHER 0, LOAD 1, STORE 2, BRANCH 3, JAL 4, JALR 5, SYSTEM 6, UNKNOWN 7.
@@ -617,7 +630,8 @@ by a completion, in an active cycle, when:
   although its offset is not 4.
 
 Killed completions of wrong-path entries do not count as retires. Untracked completions
-take the expected PC as their pc and advance it (target or + 4). JALR targets are not
+without kill take the expected PC as their pc and advance it (target or + 4); with kill
+they are taken as wrong-path and leave the expected PC unchanged. JALR targets are not
 checked.
 
 Priority. All classes raised in a cycle are reported together in the pulse vector, the
@@ -663,9 +677,9 @@ Violation capture, interrupt and trigger
   saturating; cleared by CTRL.CLEAR_COUNTERS) take every enabled violation.
 * **Interrupt.** IRQ_STATUS bits VIOLATION (violation trigger), OVERFLOW (a record
   dropped), FROZEN (freeze) and TRIG_IN (cross-trigger) are set by their events and
-  cleared by writing one; an event in the cycle of its clear keeps the bit set. ``irq`` is a register
-  loaded with the OR of IRQ_STATUS and IRQ_ENABLE, so it rises one cycle after the status
-  bit it reflects.
+  cleared by writing one; an event in the cycle of its clear keeps the bit set. ``irq``
+  is a register loaded with the OR of the bits of IRQ_STATUS AND IRQ_ENABLE, so it rises
+  one cycle after the status bit it reflects.
 
 Register map
 ============
@@ -687,10 +701,11 @@ offset  name            access  reset         fields
                                               [15:12] PACKET_LOG2; [31:16] POST_COUNT.
                                               Writable only while ENABLE = 0
 0x018   STATUS          RO      --            [1:0] STATE; [2] RAW_PAUSED (live); [3] OVERRUN
-                                              (sticky); [4] OVERFLOW (drops not yet reported by
-                                              a marker); [5] CAPTURE_VALID; [6] TS_STEP
-                                              (sticky); [7] UNTRACKED (live, release 1.1:
-                                              gap count nonzero or fallback);
+                                              (STICKY[6]: enabled overruns and underruns;
+                                              cleared through STICKY); [4] OVERFLOW (drops not
+                                              yet reported by a marker); [5] CAPTURE_VALID;
+                                              [6] TS_STEP (sticky); [7] UNTRACKED (live,
+                                              release 1.1: gap count nonzero or fallback);
                                               [13:8] FIFO_LEVEL (0 .. FIFO_DEPTH + 1);
                                               [23:16] INFLIGHT
 0x020   IRQ_ENABLE      RW      0             [0] VIOLATION; [1] OVERFLOW; [2] FROZEN;
@@ -824,7 +839,8 @@ which has a retire: the MARKER is written in its place with count 3 and elapsed
 65800 - 200 = 65600. The sum 100 + 100 + 65600 = 65800 is the marker's event cycle,
 and the next record's DELTA counts from 65800.
 
-Stream packets. Records of a session are numbered from 0 (the start record). With
+Stream packets. Records of a session are numbered from 0 (the start record) in the
+order written, markers and END included; a dropped record takes no number. With
 MODE.PACKET_LOG2 = *n* > 0, record *k* carries tlast when (*k* + 1) is a multiple of
 2^*n*. The END record always carries tlast. A marker or end record written after its session
 ended uses MODE.PACKET_LOG2 as it is when written. A monitor reset ends a stream without
