@@ -35,12 +35,28 @@ set bus_outputs [get_ports {s_axil_awready s_axil_wready s_axil_bvalid s_axil_br
 set trigger_outputs [get_ports {trigger}]
 set core_outputs [get_ports {error_pulse irq}]
 
-set_input_delay  [expr {$clk_period * $port_fraction}]      -clock clk $port_inputs
-set_input_delay  [expr {$clk_period * $reset_fraction}]     -clock clk [get_ports rst_n]
-set_input_delay  [expr {$clk_period * $bus_side_fraction}]  -clock clk $bus_inputs
-set_output_delay [expr {$clk_period * $bus_side_fraction}]  -clock clk $bus_outputs
-set_output_delay [expr {$clk_period * $trigger_fraction}]   -clock clk $trigger_outputs
-set_output_delay [expr {$clk_period * $core_side_fraction}] -clock clk $core_outputs
+# Minimum delays, for the hold checks. An input launched by a flop of this clock's domain
+# on the far side (the core's pipeline and reset synchronizer flops, another block's
+# trigger or counter flop, the interconnect's flops) changes no earlier than that flop's
+# clock-to-Q plus a short route: sky130hd's dfxtp_1 at the fast corner gives 0.17 ns at
+# its smallest load, taken with the route as 0.20 ns. The far side's own clock latency is
+# not counted, which only makes the check harder. For outputs the far side's hold time is
+# not known, so the minimum external delay is 0: the data may change from the clock edge.
+set min_input_delay  0.20
+set min_output_delay 0.0
+
+set_input_delay -max [expr {$clk_period * $port_fraction}] -clock clk $port_inputs
+set_input_delay -min $min_input_delay                      -clock clk $port_inputs
+set_input_delay -max [expr {$clk_period * $reset_fraction}] -clock clk [get_ports rst_n]
+set_input_delay -min $min_input_delay                       -clock clk [get_ports rst_n]
+set_input_delay -max [expr {$clk_period * $bus_side_fraction}] -clock clk $bus_inputs
+set_input_delay -min $min_input_delay                          -clock clk $bus_inputs
+set_output_delay -max [expr {$clk_period * $bus_side_fraction}] -clock clk $bus_outputs
+set_output_delay -min $min_output_delay                         -clock clk $bus_outputs
+set_output_delay -max [expr {$clk_period * $trigger_fraction}] -clock clk $trigger_outputs
+set_output_delay -min $min_output_delay                        -clock clk $trigger_outputs
+set_output_delay -max [expr {$clk_period * $core_side_fraction}] -clock clk $core_outputs
+set_output_delay -min $min_output_delay                          -clock clk $core_outputs
 
 # A port outside every group (a new port, say) stops the flow instead of going untimed.
 set grouped_ports {}
