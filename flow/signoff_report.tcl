@@ -1,6 +1,8 @@
 # Per-corner sign-off figures of the routed design, sourced by the flow's final report
 # (POST_FINAL_REPORT_TCL) once the extracted parasitics are loaded and clocks propagated.
 # The flow's own reports give one worst slack over all corners; this one names each corner.
+# Each figure is the worst over every path group (one group per clock and the flow's own
+# groups), so a block with two clocks reports its worse one.
 set out [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 puts $out "design_routed [design_is_routed]"
 foreach corner $::env(CORNERS) {
@@ -10,7 +12,13 @@ foreach corner $::env(CORNERS) {
     if {[llength $paths] == 0} {
       error "signoff_report.tcl: no constrained $kind path at corner $corner"
     }
-    set slack [sta::time_sta_ui [[lindex $paths 0] slack]]
+    set slack {}
+    foreach path $paths {
+      set path_slack [sta::time_sta_ui [$path slack]]
+      if {$slack eq {} || $path_slack < $slack} {
+        set slack $path_slack
+      }
+    }
     puts $out "${kind}_slack $corner [format %.3f $slack]"
     report_checks -path_delay $min_max -corner $corner -group_path_count 10 \
       -endpoint_path_count 1 -fields {fanout cap slew net} -digits 3 \
