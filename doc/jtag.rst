@@ -427,11 +427,21 @@ port               dir     domain    meaning
   from the held word, flips the destination toggle (which is the acknowledge, synchronized
   back by an ``apron_sync_bit``), and sets ``dst_valid`` for the next cycle.
 * The held word is stable from at least two destination edges before the edge that loads
-  it until after the acknowledge has crossed back; the constraints bound that path to one
-  clk period (see `Constraints`_). A word is taken exactly once.
-* Reset of either side clears that side's toggle, held word, ``dst_word`` and
-  ``dst_valid``. The link (below) resets both sides of every handshake together, so the
-  toggles always agree after a reset.
+  it until after that load: only a send out of reset loads it, and a send waits for the
+  acknowledge of the previous word or for the link to have reset both ends. The
+  constraints bound that path to one clk period (see `Constraints`_). Out of reset, a word
+  is taken exactly once.
+* **Reset.** The source's reset clears its request toggle and keeps the held word, which
+  is data held until acknowledged; the destination's reset clears its toggle, ``dst_word``
+  and ``dst_valid``. The link (below) holds both ends of every handshake in reset before
+  either leaves it, so the toggles agree after a reset; a reset of one end reaches the
+  other end through the link, a few of that end's edges later. A word in flight when a
+  reset begins is dropped whole, or, if its request toggle reaches the destination before
+  that reset does, taken whole as sent: the destination takes no word that no send loaded.
+  One race is left: a source reset that reverts a request toggle the destination has
+  already taken reaches the destination as a new request. The link's reset gets there
+  first only while both travel through synchronizers that settle on the same edge; if the
+  toggle's settles an edge earlier, the held word is taken a second time.
 
 Handshake timing
 ----------------
@@ -478,8 +488,10 @@ logic only; the other side sees it through the *link*:
   out when it no longer sees the request, the side that was reset only once its echo has
   fallen, a few of its own edges later.
 * **No word lost or duplicated** once both sides are out of the link reset: every word
-  sent after that is taken exactly once. Words in flight when a link reset begins are
-  dropped; a BUS access whose request was taken is performed, its response discarded.
+  sent after that is taken exactly once. A word in flight when a link reset begins is
+  dropped or taken as sent (see `Clock-domain crossings`_). So a BUS access whose request
+  was taken is performed; it completes with the slave's response if that response reaches
+  the tck side before the link reset does, else it is cut and its response discarded.
 * **Duration.** The link needs both clocks to come up. With both running and TCK at most
   clk / 4, LINK_UP reads 1 in captures from 16 ``tck`` periods after the last reset edge
   of either side. With ``tck`` stopped the clk side stays in link reset after ``rst_n``;
@@ -492,8 +504,8 @@ What each side's reset does to the other side's view:
    the status view are reset; LINK_RESET is set; the link goes through reset.
    *clk side*: the run-control state, trigger mask, record and cycle counter are
    unchanged (a running core keeps running, a held ``halt_req`` stays); an access in
-   flight completes on the bus with its response discarded; a command not yet presented
-   is dropped.
+   flight completes on the bus with its response discarded; a command in flight is
+   presented as sent or dropped.
 
 ``rst_n``
    *clk side*: everything is reset: run control to RUN with ``halt_req`` and
@@ -541,8 +553,9 @@ apron_sync_handshake    both        toggle request/acknowledge handshake with it
 ======================  ==========  ================================================================
 
 Bound checkers: ``sva/apron_sync_handshake_sva.sv`` (held word stable while busy, no send
-while busy accepted, the word taken equal to the held one, ``dst_valid`` one cycle per
-taken word), ``sva/apron_jtag_tap_sva.sv`` (the state table, five TMS-high edges to
+while busy accepted, the word taken equal to the held one and to the latest word a send
+loaded, through any reset, no loaded word taken twice, ``dst_valid`` one cycle per taken
+word), ``sva/apron_jtag_tap_sva.sv`` (the state table, five TMS-high edges to
 Test-Logic-Reset, IR = IDCODE after a reset, ``tdo_en`` only in shift states, ``tdo`` 0
 when not enabled), ``sva/apron_jtag_runctl_sva.sv`` (never both requests, each held until
 its answer, a trigger halting in the next cycle) and ``sva/apron_jtag_axil_master_sva.sv``

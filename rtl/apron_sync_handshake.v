@@ -1,6 +1,7 @@
 // apron_sync_handshake: toggle request/acknowledge handshake carrying a WIDTH-bit word from
 // the source clock domain to the destination one. The source holds the word in a register
-// from the send until the acknowledge returns, so the destination loads it while stable.
+// from the send until the acknowledge returns, so the destination loads it while stable; the
+// source's reset keeps that word, so a request already crossing still carries what was sent.
 module apron_sync_handshake #(
     parameter integer WIDTH = 8
 ) (
@@ -33,7 +34,7 @@ module apron_sync_handshake #(
   );
 
   assign src_busy = req_reg != ack_sync;
-  assign send_now = src_send && !src_busy;
+  assign send_now = src_rst_n && src_send && !src_busy;
 
   always @* begin
     req_next  = req_reg;
@@ -46,12 +47,18 @@ module apron_sync_handshake #(
 
   always @(posedge src_clk) begin
     if (!src_rst_n) begin
-      req_reg  <= 1'b0;
-      held_reg <= {WIDTH{1'b0}};
+      req_reg <= 1'b0;
     end else begin
-      req_reg  <= req_next;
-      held_reg <= held_next;
+      req_reg <= req_next;
     end
+  end
+
+  // The held word is data held until acknowledged, not control state, and has no reset: the
+  // source's reset reaches the destination only through the link, some destination edges
+  // later, and until then a toggle already past the destination's synchronizer still loads
+  // this word. Only a send loads it, so every word that can be taken was sent.
+  always @(posedge src_clk) begin
+    held_reg <= held_next;
   end
 
   // ---------------------------------------------------------------- destination side

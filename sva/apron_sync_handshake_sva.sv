@@ -1,6 +1,7 @@
 // Bound checker of apron_sync_handshake: the held word is stable while its request is
 // pending, the request toggles only on an accepted send, and the destination takes each
-// word once, equal to the held word, announcing it with a one-cycle dst_valid.
+// word once, equal to the held word and, through any reset of either side, to the latest
+// word a send loaded, announcing it with a one-cycle dst_valid.
 module apron_sync_handshake_sva #(
     parameter integer WIDTH = 8
 ) (
@@ -8,6 +9,7 @@ module apron_sync_handshake_sva #(
     input wire             src_rst_n,
     input wire             src_busy,
     input wire             send_now,
+    input wire [WIDTH-1:0] src_word,
     input wire             req_reg,
     input wire [WIDTH-1:0] held_reg,
     input wire             dst_clk,
@@ -49,6 +51,33 @@ module apron_sync_handshake_sva #(
       held_reg
   ))
   else $error("sync_handshake: taken word differs from the held word");
+
+  // The checker's own account of the sends, which no reset of the design clears: how many
+  // words a send has loaded, the latest of them, and the number of the latest word taken.
+  int unsigned loads = 0;
+  bit [WIDTH-1:0] loaded_word = '0;
+  int unsigned taken_load = 0;
+  always @(posedge src_clk) begin
+    if (send_now) begin
+      loads <= loads + 1;
+      loaded_word <= src_word;
+    end
+  end
+  always @(posedge dst_clk) if (dst_rst_n && take_now) taken_load <= loads;
+
+  // A word taken was loaded by a send, is the latest one, and was not taken before: a reset
+  // of either side drops a word in flight or lets it through as sent, never a reset value.
+  a_taken_word_was_loaded :
+  assert property (@(posedge dst_clk) disable iff (dst_off || !src_was_reset) take_now |->
+      loads != 0 && loads != taken_load)
+  else $error("sync_handshake: a word taken that no send loaded, or taken twice");
+
+  a_taken_word_is_sent :
+  assert property (@(posedge dst_clk) disable iff (dst_off || !src_was_reset) take_now |=>
+      dst_word == $past(
+      loaded_word
+  ))
+  else $error("sync_handshake: taken word %h is not the word last sent", dst_word);
 
   // The take of the previous edge, none across a reset edge, as dst_valid must show it.
   bit take_before = 1'b0;
