@@ -1,5 +1,5 @@
 # apron_jtag top-level tests: one Verilator build under $(BUILD)/jtag/default/ and several runs of it
-# (directed and random, at TCK from clk/4 to slower, random phases), each writing
+# (directed and random, at TCK from clk/2 to slower, random phases), each writing
 # $(RESULTS)/jtag/<name>.result and its log in $(LOGS)/jtag/<name>.log. `make jtag-long` runs
 # longer random runs outside `make test`. Included by the main Makefile.
 
@@ -58,12 +58,22 @@ JTAG_LONG_RESULTS += $(RESULTS)/jtag/$(1).result
 $(eval $(call jtag_run_rule,$(1),$(2),$(3),$(4)))
 endef
 
-# TCK half periods in ps (clk is 25 ns): 25000 is TCK = clk/4, the specification's fastest.
+# TCK half periods in ps (clk is 25 ns): 25000 is TCK = clk/2, twice the specification's fastest
+# (clk/4), so the random runs stress the crossings beyond it; 50000 is clk/4.
 $(eval $(call jtag_test,directed_fast,+test=directed +seed=11 +tck_half_min=25000 +tck_half_max=27000,11))
 $(eval $(call jtag_test,directed_slow,+test=directed +seed=12 +tck_half_min=37000 +tck_half_max=90000 +halt_lat=20,12))
 $(eval $(call jtag_test,random_fast,+test=random +seed=21 +ops=250 +tck_half_min=25000 +tck_half_max=30000,21))
 $(eval $(call jtag_test,random_mixed,+test=random +seed=22 +ops=250 +tck_half_min=25000 +tck_half_max=70000 +halt_lat=12,22))
 $(eval $(call jtag_test,random_slow,+test=random +seed=23 +ops=200 +tck_half_min=60000 +tck_half_max=160000 +halt_lat=3,23))
+# clk-side resets near a crossing, at a fixed TCK (clk/4, then clk/5) and several phases (ps):
+# a BUS response or a status snapshot on its way to the tck side. In the BUS sweep a phase also
+# stretches the TCK period after the update, so that the phases cover a whole TCK period.
+JTAG_PHASES_4 := +phase0=300 +phase1=31550 +phase2=62800 +phase3=94050 +phase4=24700 +phase5=12500
+JTAG_PHASES_5 := +phase0=1000 +phase1=34000 +phase2=67000 +phase3=100000
+$(eval $(call jtag_test,bus_reset_sweep_4,+test=bus_reset_sweep +seed=51 +tck_half_min=50000 $(JTAG_PHASES_4),51))
+$(eval $(call jtag_test,bus_reset_sweep_5,+test=bus_reset_sweep +seed=52 +tck_half_min=62500 $(JTAG_PHASES_5),52))
+$(eval $(call jtag_test,status_reset_sweep_4,+test=status_reset_sweep +seed=53 +tck_half_min=50000 $(JTAG_PHASES_4),53))
+$(eval $(call jtag_test,status_reset_sweep_5,+test=status_reset_sweep +seed=54 +tck_half_min=62500 $(JTAG_PHASES_5),54))
 
 # Longer random runs, outside `make test`: make jtag-long
 JTAG_LONG_RESULTS :=

@@ -388,12 +388,21 @@ module tb_jtag;
   bit access_outstanding_tck = 1'b0;  // the BUS view has an access whose response counts
   bit read_pending = 1'b0;
   bit busy_clear_pending = 1'b0;  // a clk-side reset clears BUSY within the link window
+  // A clk-side reset after the response left the clk side and before it surely arrived: the
+  // access is either cut or completed with that response, whichever the next BUS capture shows.
+  bit race_pending = 1'b0;
+  bit [1:0] race_resp;
+  bit [31:0] race_data;
   // link windows: up to these tck edge counts the link may still be down, and the status view
   // may still be invalid
   longint link_settle_index = 0, status_settle_index = 0;
   // status view: entries of the clk-side history already shown (snapshots arrive in order)
   int status_floor = 0;
   bit status_valid_seen = 1'b0;
+  // the snapshots shown before the last clk-side reset, which captures may still show until the
+  // tck side's link reset clears the view, and the first reset edge of that reset
+  int status_old_floor = 0, status_old_end = 0;
+  time status_cut_time = 0;
   // scan in progress
   bit [MaxScan-1:0] scan_in_bits, scan_out_bits;
   int scan_count;
@@ -408,6 +417,7 @@ module tb_jtag;
   int n_scans = 0, n_ir_scans = 0, n_pause_scans = 0;
   int n_ir_code[32];
   int n_bus_busy_capture = 0, n_bus_not_started = 0, n_runctl_dropped = 0;
+  int n_bus_unmatched = 0, n_runctl_unmatched = 0;
   bit in_pause_since_capture;
 
   // queues between the domains
@@ -477,6 +487,8 @@ module tb_jtag;
     access_outstanding_tck = 1'b0;
     resp_known = 1'b0;
     busy_clear_pending = 1'b0;
+    race_pending = 1'b0;
+    status_old_end = status_old_floor;
     link_settle_index = index + 17;
     status_settle_index = index + 17 + 14;
     status_valid_seen = 1'b0;
@@ -505,8 +517,11 @@ module tb_jtag;
   endfunction
   // The BUS captures the window allows at edge `index`.
   function automatic void bus_candidates(longint index, output bit [MaxScan-1:0] first,
-                                         output bit [MaxScan-1:0] second, output bit two);
+                                         output bit [MaxScan-1:0] second, output bit two,
+                                         output bit [MaxScan-1:0] raced, output bit three);
     settle_bus(index);
+    three = race_pending;
+    raced = bus_capture(1'b1, race_resp[1], 1'b0, race_resp, race_data, ref_bus_addr);
     first = bus_capture(ref_bus_done, ref_bus_error, ref_bus_busy, ref_bus_resp, ref_bus_data,
                         ref_bus_addr);
     second = first;
@@ -547,6 +562,7 @@ module tb_jtag;
     end
     if (access_outstanding_tck && resp_known && resp_value[1] && index - resp_tck_index == 5)
       open_bits[CtlBusErr] = !ref_bus_err_sticky;
+    if (race_pending && race_resp[1]) open_bits[CtlBusErr] = !ref_bus_err_sticky;
   endfunction
 
   // ------------------------------------------------------------------ clk-side history
@@ -564,6 +580,7 @@ module tb_jtag;
   function automatic bit runctl_match(bit [MaxScan-1:0] captured, longint index, time at,
                                       output status_t matched, output bit valid);
     time oldest = (index > 12) ? tck_times[index-13] : 0;
+    longint capture_edges, cut_edges;
     valid   = captured[3];
     matched = '0;
     if (!valid) begin
@@ -584,6 +601,26 @@ module tb_jtag;
         matched = status_history[entry].status;
         status_valid_seen = 1'b1;
         return 1'b1;
+      end
+    end
+    // Up to the fourth tck edge after the first edge of a clk-side reset the view may still hold
+    // a snapshot sent before it: the request flop is set at that edge and reaches the tck side's
+    // link reset through one bit synchronizer (two or three tck edges), which clears the view at
+    // the next edge.
+    capture_edges = edges_until(tck_times, at);
+    cut_edges = edges_until(tck_times, status_cut_time);
+    if (capture_edges - cut_edges <= 4) begin
+      for (int entry = status_old_floor; entry < status_old_end; entry++) begin
+        time entry_end = (entry + 1 < status_history.size()) ? status_history[entry+1].start : at;
+        if (entry_end <= oldest) continue;
+        if (low_bits(
+                runctl_capture_bits(status_history[entry].status, 1'b1), RunctlLength
+            ) == low_bits(
+                captured, RunctlLength
+            )) begin
+          matched = status_history[entry].status;
+          return 1'b1;
+        end
       end
     end
     return 1'b0;
@@ -657,8 +694,8 @@ module tb_jtag;
   // Check a DR scan against the capture the reference allows, then update.
   task automatic dr_update();
     int length = dr_length(scan_ir);
-    bit [MaxScan-1:0] value = '0, second = '0, open_bits = '0, got, want, after;
-    bit two = 1'b0;
+    bit [MaxScan-1:0] value = '0, second = '0, raced = '0, open_bits = '0, got, want, after;
+    bit two = 1'b0, three = 1'b0;
     bit ok;
     n_scans++;
     if (in_pause_since_capture) n_pause_scans++;
@@ -682,7 +719,7 @@ module tb_jtag;
         value = MaxScan'(control);
         open_bits = MaxScan'(open32);
       end
-      IrBus: bus_candidates(capture_index, value, second, two);
+      IrBus: bus_candidates(capture_index, value, second, two, raced, three);
       IrRunctl: ;
       default: value = '0;
     endcase
@@ -699,8 +736,10 @@ module tb_jtag;
         value = captured;
       end else begin
         ok = runctl_match(captured, capture_index, capture_time, matched, valid);
-        if (!ok)
+        if (!ok) begin
+          n_runctl_unmatched++;
           fail($sformatf("RUNCTL capture %h matches no status of its window", captured[71:0]));
+        end
         want = scan_out_of(captured, length, scan_in_bits, scan_count);
         if (got != low_bits(want, scan_count)) fail("RUNCTL scan: bits after the register wrong");
         value = captured;
@@ -724,6 +763,25 @@ module tb_jtag;
           end
         end
       end
+      if (!ok && three) begin
+        bit [MaxScan-1:0] want3 = scan_out_of(raced, length, scan_in_bits, scan_count);
+        if (got == low_bits(want3, scan_count)) begin
+          // the response crossed before the tck side's link reset: the access completed
+          ok = 1'b1;
+          value = raced;
+          ref_bus_busy = 1'b0;
+          ref_bus_done = 1'b1;
+          ref_bus_resp = race_resp;
+          ref_bus_error = race_resp[1];
+          ref_bus_data = race_data;
+          if (race_resp[1]) ref_bus_err_sticky = 1'b1;
+          busy_clear_pending = 1'b0;
+          race_pending = 1'b0;
+        end
+      end
+      // a capture with BUSY 0 and DONE 0 after the reset: the access was cut
+      if (ok && scan_ir == IrBus && race_pending && !value[2]) race_pending = 1'b0;
+      if (!ok && scan_ir == IrBus) n_bus_unmatched++;
       if (!ok)
         fail($sformatf(
              "DR scan (IR %h, %0d bits) returned %h, expected %h",
@@ -775,6 +833,8 @@ module tb_jtag;
       n_bus_not_started++;
       return;
     end
+    if (race_pending) fail("test error: a BUS access started before the cut one was read");
+    race_pending = 1'b0;
     access.op = op;
     access.addr = bits[BusHeaderLength+:ADDR_W];
     access.data = bits[36:5];
@@ -832,6 +892,7 @@ module tb_jtag;
   int n_halts[8];
   int n_step_n = 0, n_step_1 = 0, n_commands = 0, n_cmd_dropped = 0;
   int n_accesses = 0, n_slverr = 0, n_decerr = 0, n_clk_resets = 0, n_tck_resets_busy = 0;
+  int n_raced_resets = 0;
   // master pins of the previous cycle
   bit prev_awvalid = 1'b0, prev_wvalid = 1'b0, prev_arvalid = 1'b0;
   bit prev_aw_hs = 1'b0, prev_w_hs = 1'b0, prev_ar_hs = 1'b0;
@@ -872,7 +933,25 @@ module tb_jtag;
     // after every negedge driver of this cycle's inputs
     #2;
     if (!rst_n) begin
-      if (!prev_in_reset) n_clk_resets++;
+      // a response that left at the edge that began this cycle: its cycle is not stepped
+      if (!rst_at_posedge && resp_clk_index >= 0 && clk_count == resp_clk_index + 2)
+        response_departs();
+      if (access_outstanding_tck && resp_known) begin
+        // taken already if its fifth tck edge has passed, else it races the link reset
+        settle_bus(edges_until(tck_times, $time) + 1);
+        if (access_outstanding_tck) begin
+          race_pending = 1'b1;
+          race_resp = resp_value;
+          race_data = read_pending ? (resp_value[1] ? 32'h0 : resp_data) : ref_bus_data;
+          n_raced_resets++;
+        end
+      end
+      if (!prev_in_reset) begin
+        n_clk_resets++;
+        status_old_floor = status_floor;
+        status_old_end   = status_history.size();
+        status_cut_time  = $time + ClkHalf - 2;  // the next rising edge
+      end
       prev_in_reset = 1'b1;
       model.reset();
       model_ready = 1'b1;
@@ -1020,6 +1099,16 @@ module tb_jtag;
     end
   endtask
 
+  function automatic void response_departs();
+    if (!bus_discard && access_outstanding_tck && !resp_known) begin
+      resp_known = 1'b1;
+      resp_tck_index = edges_until(tck_times, clk_times[clk_count-1]);
+      resp_value = bus_resp_expected;
+      resp_data = bus_data_expected;
+    end
+    resp_clk_index = -1;
+  endfunction
+
   // ---- the master's pins, the responses and the watch model
   task automatic bus_cycle();
     bit aw_hs = m_awvalid && m_awready;
@@ -1028,15 +1117,7 @@ module tb_jtag;
     bit b_hs = m_bvalid && m_bready;
     bit r_hs = m_rvalid && m_rready;
     // the response leaves the clk edge ending the cycle after the handshake: its tck count
-    if (resp_clk_index >= 0 && clk_count == resp_clk_index + 2) begin
-      if (!bus_discard && access_outstanding_tck && !resp_known) begin
-        resp_known = 1'b1;
-        resp_tck_index = edges_until(tck_times, clk_times[clk_count-1]);
-        resp_value = bus_resp_expected;
-        resp_data = bus_data_expected;
-      end
-      resp_clk_index = -1;
-    end
+    if (resp_clk_index >= 0 && clk_count == resp_clk_index + 2) response_departs();
     if (debug && (m_awvalid || m_wvalid || m_bvalid || m_bready || m_arvalid || m_rvalid || m_rready))
       $display(
           "%0t bus: aw %b%b w %b%b b %b%b ar %b%b r %b%b hold %b",
@@ -1512,6 +1593,222 @@ module tb_jtag;
     bus_read_check(32'h10C);  // the write was performed, its response discarded
   endtask
 
+  // ------------------------------------------------------------------ clk-side resets near a crossing
+  // TCK runs at a fixed half period from here on: a clk-side reset placed by clk cycle against a
+  // response or snapshot on its way to the tck side. The specification allows either outcome of
+  // such a race (the word dropped with the link reset, or taken before the link reset reached the
+  // tck side); it never allows a word that the clk side did not send.
+  localparam int SweepOffsets = 17;  // clk cycles 0 .. 16 after the response leaves
+  localparam int SweepSettle = 24;  // tck periods from the end of the reset to the nop BUS scan
+  bit sweep_reset_done;
+  int n_sweep_cut[2][SweepOffsets], n_sweep_done[2][SweepOffsets], n_sweep_wrong[2][SweepOffsets];
+
+  // rst_n low for two clk cycles, starting `offset` clk cycles after the edge at which the
+  // response leaves (the edge that ends the cycle after the B or R handshake): low from the
+  // falling edge in cycle L + offset, so the first reset edge is L + offset + 1.
+  task automatic reset_after_response(int offset);
+    int guard = 0;
+    do begin
+      @(negedge clk);
+      guard++;
+    end while (!((m_bvalid && m_bready) || (m_rvalid && m_rready)) && guard < 1000);
+    if (guard >= 1000) fail("sweep: no B or R handshake");
+    repeat (2) @(posedge clk);
+    repeat (offset) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    sweep_reset_done = 1'b1;
+  endtask
+
+  // A scan that ends in Run-Test/Idle with no pause, so that its edges are known.
+  task automatic plain_scan(bit is_ir, bit [MaxScan-1:0] bits, int length,
+                            output bit [MaxScan-1:0] out_bits);
+    drv.scan(is_ir, bits, length, out_bits);
+  endtask
+
+  // The IR set to `code` and Run-Test/Idle reached (a walk out of Select-DR-Scan to Run-Test/Idle
+  // passes Update-IR), then TCK with its rising edge `phase_ps` after a rising clk edge.
+  task automatic align_tck(bit [4:0] code, int unsigned phase_ps);
+    bit [MaxScan-1:0] out_bits;
+    drv.goto_state(RTI);
+    if (ir_now() != code) plain_scan(1'b1, MaxScan'(code), IrLength, out_bits);
+    @(posedge clk);
+    drv.idle(phase_ps);
+  endtask
+
+  // One trial: (is_read) a read of a word written just before, answered OKAY, or a write to a
+  // read-only register, refused with SLVERR; the clk-side reset `offset` cycles after the
+  // response leaves; a nop BUS scan SweepSettle tck periods after the reset; CONTROL.
+  task automatic bus_reset_trial(bit is_read, int offset, int unsigned phase_ps);
+    bit [ADDR_W-1:0] addr = is_read ? ADDR_W'(32'h104) : ADDR_W'(32'h000);
+    bit [31:0] word = rng.word() | 32'h0000_0100;  // never 0
+    bit [1:0] want_resp = is_read ? RespOkay : RespSlverr;
+    bit [MaxScan-1:0] bits = '0, out_bits, ctl_bits;
+    bit done, busy, error;
+    bit [1:0] resp;
+    bit [31:0] data;
+    int kind = is_read ? 0 : 1;
+    int unmatched_before = n_bus_unmatched;
+    string outcome;
+    if (is_read) bus_write_check(addr, word);
+    control_scan(1'b0, 1'b1, 1'b0);  // BUS_ERR_STICKY cleared
+    align_tck(IrBus, phase_ps % (2 * ClkHalf));
+    sweep_reset_done = 1'b0;
+    fork
+      reset_after_response(offset);
+    join_none
+    bits[1:0] = is_read ? OpRead : OpWrite;
+    bits[36:5] = word;
+    bits[BusHeaderLength+:ADDR_W] = addr;
+    plain_scan(1'b0, bits, BusLength, out_bits);
+    // the request crossing ties the response's departure to the TCK edges; a TCK period
+    // stretched by the phase moves the edges that follow it against the departure
+    drv.idle(phase_ps);
+    while (!sweep_reset_done) run_idle(1);
+    run_idle(SweepSettle);
+    bits = '0;
+    bits[BusHeaderLength+:ADDR_W] = addr;
+    plain_scan(1'b0, bits, BusLength, out_bits);
+    done  = out_bits[0];
+    error = out_bits[1];
+    busy  = out_bits[2];
+    resp  = out_bits[4:3];
+    data  = out_bits[36:5];
+    if (!done && !busy) begin
+      outcome = "cut";
+      n_sweep_cut[kind][offset]++;
+    end else if (done && !busy && resp == want_resp && error == want_resp[1] && data == word &&
+                 out_bits[BusHeaderLength+:ADDR_W] == addr) begin
+      outcome = "done";
+      n_sweep_done[kind][offset]++;
+    end else begin
+      outcome = "WRONG";
+      n_sweep_wrong[kind][offset]++;
+      fail($sformatf(
+           "%s reset %0d clk cycles after the response left (TCK half %0d ps, phase %0d ps): DONE %b BUSY %b ERROR %b RESP %0d DATA %h, the slave answered RESP %0d DATA %h",
+           is_read ? "read" : "write",
+           offset,
+           drv.half_min_ps,
+           phase_ps,
+           done,
+           busy,
+           error,
+           resp,
+           data,
+           want_resp,
+           is_read ? word : 32'h0
+           ));
+    end
+    // BUS_ERR_STICKY follows the reported response
+    ctl_bits = '0;
+    plain_scan(1'b1, MaxScan'(IrControl), IrLength, out_bits);
+    plain_scan(1'b0, ctl_bits, ControlLength, ctl_bits);
+    if (ctl_bits[CtlBusErr] != (outcome == "done" && want_resp[1]) && outcome != "WRONG")
+      fail($sformatf(
+           "%s reset %0d: BUS_ERR_STICKY %b after a %s access with RESP %0d",
+           is_read ? "read" : "write",
+           offset,
+           ctl_bits[CtlBusErr],
+           outcome,
+           want_resp
+           ));
+    if (outcome == "WRONG" && ctl_bits[CtlBusErr] != error)
+      fail($sformatf("BUS_ERR_STICKY %b with ERROR %b reported", ctl_bits[CtlBusErr], error));
+    if (debug || outcome == "WRONG")
+      $display(
+          "sweep %s offset %0d phase %0d: %s%s",
+          is_read ? "read" : "write",
+          offset,
+          phase_ps,
+          outcome,
+          (n_bus_unmatched != unmatched_before) ? " (reference mismatch)" : ""
+      );
+    wait_link();
+  endtask
+
+  task automatic bus_reset_sweep(int unsigned phases[$]);
+    foreach (n_sweep_cut[kind, offset]) begin
+      n_sweep_cut[kind][offset]   = 0;
+      n_sweep_done[kind][offset]  = 0;
+      n_sweep_wrong[kind][offset] = 0;
+    end
+    bus_delay_max = 0;  // the slave takes address and data at once and answers the next cycle
+    foreach (phases[index]) begin
+      for (int offset = 0; offset < SweepOffsets; offset++) begin
+        bus_reset_trial(1'b1, offset, phases[index]);
+        bus_reset_trial(1'b0, offset, phases[index]);
+      end
+    end
+    for (int offset = 0; offset < SweepOffsets; offset++)
+      $display(
+          "reset %2d clk cycles after the response left: read cut %0d done %0d wrong %0d; write cut %0d done %0d wrong %0d",
+          offset,
+          n_sweep_cut[0][offset],
+          n_sweep_done[0][offset],
+          n_sweep_wrong[0][offset],
+          n_sweep_cut[1][offset],
+          n_sweep_done[1][offset],
+          n_sweep_wrong[1][offset]
+      );
+    // the sweep must reach both sides of the race
+    if (n_sweep_cut[0][0] == 0 || n_sweep_cut[1][0] == 0)
+      fail("sweep: a reset right after the departure never cut the access");
+    if (n_sweep_done[0][SweepOffsets-1] == 0 || n_sweep_done[1][SweepOffsets-1] == 0)
+      fail("sweep: a reset 16 cycles after the departure never left the access completed");
+  endtask
+
+  // The status handshake: a RUNCTL capture at `capture_edge` tck edges after a reference edge,
+  // a clk-side reset starting `offset` clk cycles after that edge. Every capture must show no
+  // snapshot (STATUS_VALID 0) or one the clk side sent.
+  int n_status_valid_near = 0, n_status_invalid_near = 0, n_status_wrong = 0;
+  task automatic status_reset_trial(int offset, int capture_edge, int unsigned phase_ps);
+    bit [MaxScan-1:0] bits = MaxScan'(runctl_update_bits('0)), out_bits;
+    int unmatched_before = n_runctl_unmatched;
+    align_tck(IrRunctl, phase_ps);
+    run_idle(1);  // the reference edge
+    sweep_reset_done = 1'b0;
+    fork
+      begin
+        repeat (offset) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+        repeat (2) @(negedge clk);
+        rst_n = 1'b1;
+        sweep_reset_done = 1'b1;
+      end
+    join_none
+    // Run-Test/Idle, Select-DR, Capture-DR: the capture at the edge that leaves Capture-DR
+    run_idle(capture_edge);
+    plain_scan(1'b0, bits, RunctlLength, out_bits);
+    if (n_runctl_unmatched != unmatched_before) begin
+      n_status_wrong++;
+      $display(
+          "status: reset %0d clk cycles after the reference edge, capture %0d tck edges after it (phase %0d ps): RUNCTL %h",
+          offset, capture_edge + 3, phase_ps, out_bits[71:0]);
+    end else if (out_bits[3]) n_status_valid_near++;
+    else n_status_invalid_near++;
+    while (!sweep_reset_done) run_idle(1);
+    wait_link();
+    // a snapshot again before the next trial
+    wait_state(StRun);
+  endtask
+
+  task automatic status_reset_sweep(int unsigned phases[$]);
+    bus_read_check(32'h000);
+    foreach (phases[index]) begin
+      for (int offset = 0; offset < 32; offset++) begin
+        for (int capture_edge = 2; capture_edge <= 6; capture_edge += 2)
+        status_reset_trial(offset, capture_edge, phases[index]);
+      end
+    end
+    $display("status sweep: %0d captures with a snapshot, %0d without, %0d not sent",
+             n_status_valid_near, n_status_invalid_near, n_status_wrong);
+    if (n_status_valid_near == 0 || n_status_invalid_near == 0)
+      fail("status sweep: the captures did not reach both sides of the reset");
+  endtask
+
   task automatic random_ops(int count);
     command_t command;
     for (int op = 0; op < count; op++) begin
@@ -1651,6 +1948,20 @@ module tb_jtag;
     #(rng.range(0, 4 * ClkHalf));
     if (test_name == "directed") begin
       directed();
+    end else if (test_name == "bus_reset_sweep" || test_name == "status_reset_sweep") begin
+      int unsigned phases[$];
+      int unsigned phase;
+      // TCK at one half period, the phases of its rising edge after a rising clk edge
+      for (int index = 0; $value$plusargs($sformatf("phase%0d=%%d", index), phase); index++)
+      phases.push_back(phase);
+      if (phases.size() == 0) phases.push_back(ClkHalf / 2);
+      drv.set_half_range(half_min, half_min);
+      reset_clk_side(3);
+      drv.reset_by_tms();
+      check_idcode();
+      wait_link();
+      if (test_name == "bus_reset_sweep") bus_reset_sweep(phases);
+      else status_reset_sweep(phases);
     end else begin
       reset_clk_side(rng.range(2, 6));
       if (rng.chance(50)) drv.reset_by_tms();
