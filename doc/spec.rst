@@ -233,7 +233,10 @@ writeback) in its load-wait cycle, one or more cycles later.
 
 In flight. An instruction is in flight from the end of its issue cycle to the end of its
 completion cycle. ``tap_pipe_empty`` may be high in a cycle in which an instruction
-issues (and, on a two-stage core, completes).
+issues (and, on a two-stage core, completes). Instructions fetched before the last
+redirect may still wait to issue at pipe_empty: the front end drops them by their epoch
+later in the pipe (they issue with the old epoch and complete with kill), so at
+pipe_empty only the fetch side is known to be on the right path.
 
 Instruction width. Every issued instruction is 32 bits (``tap_decode_instr[1:0]`` =
 2'b11); compressed instructions are not supported.
@@ -319,9 +322,15 @@ first program with no software. Transitions happen at the end of a cycle.
   empty (it is held empty in every cycle that is not checking-active: OFF, and
   WAIT_EMPTY other than the arming cycle), the monitor epoch and the expected PC are not
   yet set.
-* **First issue and first retire.** The first issue after arming sets the monitor epoch to
-  its decode epoch, and that instruction is right-path. The first right-path retire after
-  arming sets the expected PC; it is not itself checked for sequence.
+* **First issue and first retire.** The first issue after arming sets the monitor epoch
+  to the *fetch epoch*: the epoch of the latest fetch captured in a cycle before the
+  issue's capture cycle (tracked in every cycle since reset, whatever the state), or,
+  when no fetch has been captured since reset, the issue's own decode epoch. The first
+  issue is judged against it like any other: with another decode epoch it is wrong-path
+  (an instruction fetched before the last redirect). A fetch in the first issue's own
+  cycle does not count, since a two-stage core may already fetch the target of that
+  issue's redirect there. The first right-path retire after arming sets the expected PC;
+  it is not itself checked for sequence.
 * **Disable.** CTRL.ENABLE = 0 moves any state to OFF at the end of the cycle. A cycle in
   which the state is ARMED (or FROZEN) is tracing-active (or checking-active) even if
   ENABLE has just been cleared. If the state was ARMED the session ends: the first cycle
@@ -446,7 +455,7 @@ the gap and the fallback at zero.
   while RAW is paused: the in-flight count cannot pass SB_SIZE without an overrun. The
   search covers them all the same.)
 * **Wrong path.** An entry is wrong-path if its decode epoch differs from the monitor epoch
-  at issue (not when the monitor epoch is not yet set), or if a right-path instruction
+  at issue (the first issue of a session included, see Arming), or if a right-path instruction
   older than it redirects while it is in flight. A right-path redirect in a cycle marks
   every remaining stored entry, spare slots included, and an instruction issuing in the
   same cycle that is not itself the redirecting one, as wrong-path. The positional rule
@@ -576,7 +585,10 @@ bit  class            raised in a checking-active capture cycle when          pc
 4    PCSEQ            see the PC sequence below                               completing entry
 5    ORPHAN           register write with no completion, with an underrun     completing entry;
                       fire, or with a stored completing entry that has no     else expected PC
-                      destination or another one than ``tap_wb_rd``           and instr 0
+                      destination or another one than ``tap_wb_rd``; a        and instr 0
+                      write in the completion of an untracked instruction
+                      or of a stored UNKNOWN one (destination not decoded)
+                      is accepted
 6    OVERRUN          an overrun issue (every issue that leaves more than     issuing instr.; for
                       SB_SIZE in flight), or an underrun (sub-code            underrun expected
                       UNDERRUN)                                               PC and instr 0
@@ -964,13 +976,18 @@ gap), ``gap_count_reg``, ``fallback_reg``, ``raw_paused_reg``, ``inflight_reg``.
 ``apron_epoch_check`` (EPOCH_W): inputs ``check_active``, ``cap_decode_fire``,
 ``cap_decode_epoch``, ``rp_redirect``, ``cap_exec_fire``, ``comp_tracked``, ``comp_wrong``,
 ``reg_write`` (from ``apron_retire``), ``cap_dmem_valid``, ``cap_dmem_write``,
-``old_valid``, ``old_wrong``. It holds the monitor epoch register and its valid bit
-(cleared in cycles that are not checking-active, set by the first active issue, advanced
-by ``rp_redirect``, FROZEN included;
-when the first issue also redirects, the epoch becomes its decode epoch + 1).
-``mon_epoch_valid`` is the valid register; ``mon_epoch`` is the epoch in force in this
-cycle: the register when valid, else the issuing instruction's decode epoch (so the
-first issue compares equal, and a redirect window opened by it expects decode epoch + 1).
+``old_valid``, ``old_wrong``, ``cap_fetch_valid``, ``cap_fetch_epoch``. It holds the
+monitor epoch register and its valid bit (cleared in cycles that are not
+checking-active, set by the first active issue, advanced by ``rp_redirect``, FROZEN
+included; when the first issue also redirects, the epoch becomes the adopted one plus
+1), and the fetch epoch register with its valid bit (``fetch_epoch_reg``,
+``fetch_seen_reg``: the epoch of the latest captured fetch, loaded in every cycle with
+``cap_fetch_valid``, cleared only by reset). ``mon_epoch_valid`` is the valid register;
+``mon_epoch`` is the epoch in force in this cycle: the register, except in a first-issue
+cycle (checking-active, an issue, the valid register 0), where it is the adopted epoch:
+the fetch epoch register when a fetch has been seen, else the issuing instruction's
+decode epoch (so a first issue from the fetch side's epoch compares equal, and a
+redirect window opened by it expects that epoch + 1).
 Flags ``stale_reg_flag`` (active, ``reg_write``, fire, ``comp_tracked`` and
 ``comp_wrong``) and ``stale_mem_flag``.
 
@@ -990,7 +1007,8 @@ PC), ``comp_pc``, ``comp_kind``, ``comp_static_target``, ``comp_offset_is_4``
 ``cap_exec_fire/_kill/_redirect``, ``cap_wb_en/_rd/_data``, ``comp_valid``,
 ``comp_tracked``, ``comp_right`` (new in 1.1, in place of 1.0's ``comp_wrong``, which
 the unit no longer takes), ``comp_pc``, ``comp_instr``, ``comp_dst``,
-``comp_dst_valid``, ``expected_pc``. Outputs:
+``comp_dst_valid``, ``comp_kind`` (a stored UNKNOWN entry accepts any register write in
+its completion cycle), ``expected_pc``. Outputs:
 
 ==================  ================================================================
 signal              meaning

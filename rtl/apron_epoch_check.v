@@ -19,6 +19,8 @@ module apron_epoch_check #(
     input  wire               cap_dmem_write,
     input  wire               old_valid,
     input  wire               old_wrong,
+    input  wire               cap_fetch_valid,
+    input  wire [EPOCH_W-1:0] cap_fetch_epoch,
     output wire [EPOCH_W-1:0] mon_epoch,
     output wire               mon_epoch_valid,
     output wire               stale_reg_flag,
@@ -33,17 +35,36 @@ module apron_epoch_check #(
   reg                epoch_valid_reg;
   reg                epoch_valid_next;
   reg  [EPOCH_W-1:0] epoch_base;
+  reg  [EPOCH_W-1:0] fetch_epoch_reg;
+  reg                fetch_seen_reg;
 
   wire               first_issue;
+  wire [EPOCH_W-1:0] first_epoch;
 
-  // The first issue of a session defines the right path.
+  // At pipe_empty no redirect is pending, so the fetch side is on the right path, while
+  // instructions fetched before the last redirect may still wait to issue. The latest
+  // fetch is therefore followed in every cycle, whatever the state; only reset forgets it.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_epoch_reg <= EPOCH_ZERO;
+      fetch_seen_reg  <= 1'b0;
+    end else if (cap_fetch_valid) begin
+      fetch_epoch_reg <= cap_fetch_epoch;
+      fetch_seen_reg  <= 1'b1;
+    end
+  end
+
+  // The first issue of a session takes the epoch of the latest earlier fetch (not a fetch
+  // in its own cycle, which may be the target of its own redirect); with no fetch seen since
+  // reset it can only take its own decode epoch.
   assign first_issue = check_active && cap_decode_fire && !epoch_valid_reg;
+  assign first_epoch = fetch_seen_reg ? fetch_epoch_reg : cap_decode_epoch;
 
   always @* begin
-    epoch_base       = first_issue ? cap_decode_epoch : epoch_reg;
+    epoch_base       = first_issue ? first_epoch : epoch_reg;
     epoch_valid_next = epoch_valid_reg || first_issue;
     // Split redirection: a right-path redirect moves execute to the next epoch, modulo
-    // 2^EPOCH_W; a first issue that redirects at once lands on its own epoch + 1.
+    // 2^EPOCH_W; a first issue that redirects at once lands on the adopted epoch + 1.
     epoch_next       = rp_redirect ? (epoch_base + EPOCH_ONE) : epoch_base;
     if (!check_active) begin
       epoch_next       = EPOCH_ZERO;
@@ -61,8 +82,8 @@ module apron_epoch_check #(
     end
   end
 
-  // The epoch in force this cycle: at the first issue of a session it is that issue's own
-  // epoch, so the issue compares equal and a redirect window it opens expects epoch + 1.
+  // The epoch in force this cycle: at the first issue of a session it is the adopted epoch,
+  // against which that issue is judged, and a redirect window it opens expects epoch + 1.
   assign mon_epoch = epoch_base;
   assign mon_epoch_valid = epoch_valid_reg;
 

@@ -6,36 +6,38 @@
 module apron_retire #(
     parameter integer XLEN = 32
 ) (
-    input  wire            check_active,
-    input  wire            cap_exec_fire,
-    input  wire            cap_exec_kill,
-    input  wire            cap_exec_redirect,
-    input  wire            cap_wb_en,
-    input  wire [     4:0] cap_wb_rd,
-    input  wire [XLEN-1:0] cap_wb_data,
-    input  wire            comp_valid,
-    input  wire            comp_tracked,
-    input  wire            comp_right,
-    input  wire [XLEN-1:0] comp_pc,
-    input  wire [    31:0] comp_instr,
-    input  wire [     4:0] comp_dst,
-    input  wire            comp_dst_valid,
-    input  wire [XLEN-1:0] expected_pc,
-    output wire            reg_write,
-    output wire            orphan_flag,
-    output wire            lost_wb_flag,
-    output wire            ev_valid,
-    output wire            ev_killed,
-    output wire [XLEN-1:0] ev_pc,
-    output wire [    31:0] ev_instr,
-    output wire            ev_wb,
-    output wire [XLEN-1:0] ev_wb_data,
-    output wire            ev_redirect,
-    output wire            ev_untracked,
-    output wire            retire_inc
+    input  wire                     check_active,
+    input  wire                     cap_exec_fire,
+    input  wire                     cap_exec_kill,
+    input  wire                     cap_exec_redirect,
+    input  wire                     cap_wb_en,
+    input  wire [              4:0] cap_wb_rd,
+    input  wire [         XLEN-1:0] cap_wb_data,
+    input  wire                     comp_valid,
+    input  wire                     comp_tracked,
+    input  wire                     comp_right,
+    input  wire [         XLEN-1:0] comp_pc,
+    input  wire [             31:0] comp_instr,
+    input  wire [              4:0] comp_dst,
+    input  wire                     comp_dst_valid,
+    input  wire [`APRON_KIND_W-1:0] comp_kind,
+    input  wire [         XLEN-1:0] expected_pc,
+    output wire                     reg_write,
+    output wire                     orphan_flag,
+    output wire                     lost_wb_flag,
+    output wire                     ev_valid,
+    output wire                     ev_killed,
+    output wire [         XLEN-1:0] ev_pc,
+    output wire [             31:0] ev_instr,
+    output wire                     ev_wb,
+    output wire [         XLEN-1:0] ev_wb_data,
+    output wire                     ev_redirect,
+    output wire                     ev_untracked,
+    output wire                     retire_inc
 );
 
   wire untracked;
+  wire undecoded;
   wire dst_match;
   wire write_accepted;
 
@@ -43,12 +45,16 @@ module apron_retire #(
   // place the test is made.
   assign reg_write = cap_wb_en && (cap_wb_rd != `APRON_REG_X0);
   assign untracked = comp_valid && !comp_tracked;
+  // Encodings outside the base integer subset (CSR reads, M-extension results) have no
+  // decoded destination, so their writes cannot be judged.
+  assign undecoded = comp_valid && comp_tracked && (comp_kind == `APRON_KIND_UNKNOWN);
   assign dst_match = comp_valid && comp_tracked && comp_dst_valid && (comp_dst == cap_wb_rd);
 
   // A writeback belongs to the completion of its cycle: a stored entry with that very
-  // destination, or an untracked completion, whose destination is unknown and accepted.
-  // No fire, an underrun fire (fire without comp_valid) and any other entry leave it orphan.
-  assign write_accepted = cap_exec_fire && (dst_match || untracked);
+  // destination, or a completion whose destination is unknown (untracked, or a stored
+  // UNKNOWN entry), which is accepted. No fire, an underrun fire (fire without comp_valid)
+  // and any other entry leave it orphan.
+  assign write_accepted = cap_exec_fire && (dst_match || untracked || undecoded);
   assign orphan_flag = check_active && reg_write && !write_accepted;
 
   // The dual of the orphan: a right-path entry that owes a register write and makes none. A

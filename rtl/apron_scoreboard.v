@@ -32,7 +32,6 @@ module apron_scoreboard #(
     input  wire                         cap_exec_kill,
     input  wire                         cap_exec_redirect,
     input  wire [          EPOCH_W-1:0] mon_epoch,
-    input  wire                         mon_epoch_valid,
     output reg                          comp_valid,
     output reg                          comp_tracked,
     output reg  [             XLEN-1:0] comp_pc,
@@ -156,8 +155,9 @@ module apron_scoreboard #(
   assign comp_is_insert = fire && insert && nothing_in_flight;
   assign store_new = insert && !comp_is_insert;
   assign new_dst_valid = dec_known && dec_rd_used;
-  // The epoch compare needs a monitor epoch: the first issue of a session sets it.
-  assign new_epoch_wrong = mon_epoch_valid && (cap_decode_epoch != mon_epoch);
+  // The epoch in force is defined in every issue cycle, the first issue of a session
+  // included (it is judged against the fetch side's epoch).
+  assign new_epoch_wrong = (cap_decode_epoch != mon_epoch);
   // x0 is read but never produced, so it never matches.
   assign src1_live = dec_known && dec_rs1_used && (dec_rs1 != `APRON_REG_X0);
   assign src2_live = dec_known && dec_rs2_used && (dec_rs2 != `APRON_REG_X0);

@@ -272,7 +272,11 @@ module apron_trace #(
   wire                         untracked_mode;
   wire [`APRON_INFLIGHT_W-1:0] inflight_count;
   wire [          EPOCH_W-1:0] mon_epoch;
+  // Every issue is judged against mon_epoch, which is defined in every issue cycle; the
+  // valid bit is left for observation by the bound checkers.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                         mon_epoch_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   apron_scoreboard #(
       .XLEN    (XLEN),
@@ -301,7 +305,6 @@ module apron_trace #(
       .cap_exec_kill     (cap_exec_kill),
       .cap_exec_redirect (cap_exec_redirect),
       .mon_epoch         (mon_epoch),
-      .mon_epoch_valid   (mon_epoch_valid),
       .comp_valid        (comp_valid),
       .comp_tracked      (comp_tracked),
       .comp_pc           (comp_pc),
@@ -360,6 +363,7 @@ module apron_trace #(
       .comp_instr       (comp_instr),
       .comp_dst         (comp_dst),
       .comp_dst_valid   (comp_dst_valid),
+      .comp_kind        (comp_kind),
       .expected_pc      (expected_pc),
       .reg_write        (reg_write),
       .orphan_flag      (orphan_flag),
@@ -396,6 +400,8 @@ module apron_trace #(
       .cap_dmem_write  (cap_dmem_write),
       .old_valid       (old_valid),
       .old_wrong       (old_wrong),
+      .cap_fetch_valid (cap_fetch_valid),
+      .cap_fetch_epoch (cap_fetch_epoch),
       .mon_epoch       (mon_epoch),
       .mon_epoch_valid (mon_epoch_valid),
       .stale_reg_flag  (stale_reg_flag),
