@@ -34,8 +34,7 @@ module apron_scoreboard_fv #(
     input wire                     cap_exec_fire,
     input wire                     cap_exec_kill,
     input wire                     cap_exec_redirect,
-    input wire [              0:0] mon_epoch,
-    input wire                     mon_epoch_valid
+    input wire [              0:0] mon_epoch
 );
 
   // Data widths play no part in slot accounting: the smallest legal ones keep the model small.
@@ -101,7 +100,6 @@ module apron_scoreboard_fv #(
       .cap_exec_kill    (cap_exec_kill),
       .cap_exec_redirect(cap_exec_redirect),
       .mon_epoch        (mon_epoch),
-      .mon_epoch_valid  (mon_epoch_valid),
       .comp_valid       (comp_valid),
       .comp_tracked     (comp_tracked),
       .comp_pc          (comp_pc),

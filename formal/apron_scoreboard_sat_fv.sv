@@ -27,8 +27,7 @@ module apron_scoreboard_sat_fv #(
     input wire                     cap_exec_fire,
     input wire                     cap_exec_kill,
     input wire                     cap_exec_redirect,
-    input wire [              0:0] mon_epoch,
-    input wire                     mon_epoch_valid
+    input wire [              0:0] mon_epoch
 );
 
   // The count counts stored and untracked instructions alike, so data widths play no part.
@@ -86,7 +85,6 @@ module apron_scoreboard_sat_fv #(
       .cap_exec_kill     (cap_exec_kill),
       .cap_exec_redirect (cap_exec_redirect),
       .mon_epoch         (mon_epoch),
-      .mon_epoch_valid   (mon_epoch_valid),
       .comp_valid        (comp_valid),
       .comp_tracked      (comp_tracked),
       .comp_pc           (comp_pc),
