@@ -182,6 +182,24 @@ point                           transition                     reached by
                                                                ``fuzz_*``
 ==============================  =============================  ================================
 
+The first issue of a session (its epoch is adopted, see the specification's "Arming") and
+the writebacks of instructions outside the decoded subset:
+
+================================  ==========================================  ======================
+point                             condition                                   reached by
+================================  ==========================================  ======================
+``c_arm_first_issue_wrong_path``  an old-epoch first issue (wrong-path)       ``script_arm_*``
+``c_arm_first_issue_own_fetch``   a fetch in another epoch in the first       ``script_arm_two_stage``
+                                  issue's own cycle (not adopted)
+``c_arm_first_issue_no_fetch``    no fetch since reset: the decode epoch      ``script_lost_wb``,
+                                                                              ``script_stream``
+``c_unknown_wb_accepted``         a write in a right-path UNKNOWN completion  ``script_unknown_wb``
+``c_unknown_wb_wrong_path``       the same by a wrong-path one (STALE_REG)    ``script_unknown_wb``,
+                                                                              ``fuzz_*``
+``c_unknown_no_wb``               a right-path UNKNOWN retires with no write  ``script_unknown_wb``,
+                                                                              ``fuzz_*``
+================================  ==========================================  ======================
+
 Post-trigger freeze
 ===================
 

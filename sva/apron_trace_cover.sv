@@ -1,7 +1,8 @@
 // Test-plan cover points of the whole monitor (doc/testplan.rst), bound to apron_trace: classes
 // by pipeline and BYPASS (apron_trace_class_cover), the requirements' corner cases, the spare
-// slots and checking in FROZEN, records by tready, SLVERR cases, arming transitions and the
-// freeze at the POST_COUNT ends. `make coverage` requires each by name.
+// slots and checking in FROZEN, records by tready, SLVERR cases, arming transitions, the first
+// issue's epoch, unknown-instruction writebacks and the freeze at the POST_COUNT ends. `make
+// coverage` requires each by name.
 `include "apron_defs.vh"
 
 module apron_trace_cover #(
@@ -10,6 +11,7 @@ module apron_trace_cover #(
     parameter integer SB_SPARE    = 2,
     parameter integer BYPASS      = 0,
     parameter integer TDATA_WIDTH = 128,
+    parameter integer EPOCH_W     = 1,
     // the scoreboard's slots
     parameter integer SLOTS       = SB_SIZE + SB_SPARE
 ) (
@@ -29,6 +31,19 @@ module apron_trace_cover #(
     input wire                           old_valid,
     input wire                           overrun_flag,
     input wire                           untracked_mode,
+    // epochs and the completing entry
+    input wire [            EPOCH_W-1:0] cap_decode_epoch,
+    input wire                           cap_fetch_valid,
+    input wire [            EPOCH_W-1:0] cap_fetch_epoch,
+    input wire [            EPOCH_W-1:0] mon_epoch,
+    input wire                           mon_epoch_valid,
+    input wire                           fetch_seen,
+    input wire [            EPOCH_W-1:0] fetch_epoch,
+    input wire                           cap_exec_fire,
+    input wire                           cap_exec_kill,
+    input wire                           comp_wrong,
+    input wire [      `APRON_KIND_W-1:0] comp_kind,
+    input wire                           reg_write,
     // the scoreboard's state named for bound checkers: the fallback and the slots
     input wire                           fallback,
     input wire [              SLOTS-1:0] slot_valid,
@@ -292,6 +307,35 @@ module apron_trace_cover #(
   c_arm_frozen_off :
   cover property (@(posedge clk) in_frozen ##1 to_off);
 
+  // ---------------------------------------------------------------- the first issue's epoch
+  wire first_issue = check_active && cap_decode_fire && !mon_epoch_valid;
+
+  // an instruction fetched before the last redirect issues first and is judged wrong-path
+  c_arm_first_issue_wrong_path :
+  cover property (@(posedge clk) rst_n && first_issue && (cap_decode_epoch != mon_epoch));
+  // the first issue's own cycle fetches in another epoch than the latest earlier fetch
+  c_arm_first_issue_own_fetch :
+  cover property (@(posedge clk) rst_n && first_issue && fetch_seen && cap_fetch_valid &&
+      (cap_fetch_epoch != fetch_epoch));
+  // no fetch captured since reset: the first issue takes its own decode epoch
+  c_arm_first_issue_no_fetch :
+  cover property (@(posedge clk) rst_n && first_issue && !fetch_seen);
+
+  // ---------------------------------------------------------------- unknown instructions
+  wire unknown_completes = check_active && cap_exec_fire && comp_tracked &&
+      (comp_kind == `APRON_KIND_UNKNOWN);
+
+  // a register write in the completion of a right-path unknown instruction (accepted)
+  c_unknown_wb_accepted :
+  cover property (@(posedge clk) rst_n && unknown_completes && !comp_wrong && reg_write);
+  // the same write by a wrong-path unknown instruction (STALE_REG, not ORPHAN)
+  c_unknown_wb_wrong_path :
+  cover property (@(posedge clk) rst_n && unknown_completes && comp_wrong && reg_write);
+  // a right-path unknown instruction retiring with no write (no LOST_WB)
+  c_unknown_no_wb :
+  cover property (@(posedge clk) rst_n && unknown_completes && !comp_wrong && !cap_exec_kill &&
+      !reg_write);
+
   // ---------------------------------------------------------------- freeze at the POST_COUNT ends
   // MODE is locked while enabled, so the POST_COUNT of the ARMED cycle is the one in force.
   c_freeze_post_count_0 :
@@ -308,42 +352,55 @@ bind apron_trace apron_trace_cover #(
     .SB_SIZE    (SB_SIZE),
     .SB_SPARE   (SB_SPARE),
     .BYPASS     (BYPASS),
-    .TDATA_WIDTH(TDATA_WIDTH)
+    .TDATA_WIDTH(TDATA_WIDTH),
+    .EPOCH_W    (EPOCH_W)
 ) u_trace_cover (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .arm_state      (arm_state),
-    .check_active   (check_active),
-    .cycle_class    (cycle_class),
-    .cap_decode_fire(cap_decode_fire),
-    .dec_rs1        (dec_rs1),
-    .dec_rs1_used   (dec_rs1_used),
-    .dec_rs2        (dec_rs2),
-    .dec_rs2_used   (dec_rs2_used),
-    .inflight_count (inflight_count),
-    .comp_valid     (comp_valid),
-    .comp_tracked   (comp_tracked),
-    .old_valid      (old_valid),
-    .overrun_flag   (overrun_flag),
-    .untracked_mode (untracked_mode),
-    .fallback       (u_scoreboard.fallback_reg),
-    .slot_valid     (u_scoreboard.slot_valid_reg),
-    .slot_kind      (u_scoreboard.slot_kind_reg),
-    .slot_dst       (u_scoreboard.slot_dst_reg),
-    .slot_dst_valid (u_scoreboard.slot_dst_valid_reg),
-    .slot_wrong     (u_scoreboard.slot_wrong_reg),
-    .slot_instr     (u_scoreboard.slot_instr_reg),
-    .m_axis_tready  (m_axis_tready),
-    .fifo_wr_en     (fifo_wr_en),
-    .fifo_wr_data   (fifo_wr_data),
-    .delta_sat      (delta_sat),
-    .drop_event     (drop_event),
-    .ctrl_enable    (ctrl_enable),
-    .mode_post_count(mode_post_count),
-    .reg_wr_en      (reg_wr_en),
-    .reg_wr_addr    (reg_wr_addr),
-    .reg_wr_err     (reg_wr_err),
-    .reg_rd_en      (reg_rd_en),
-    .reg_rd_addr    (reg_rd_addr),
-    .reg_rd_err     (reg_rd_err)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .arm_state       (arm_state),
+    .check_active    (check_active),
+    .cycle_class     (cycle_class),
+    .cap_decode_fire (cap_decode_fire),
+    .dec_rs1         (dec_rs1),
+    .dec_rs1_used    (dec_rs1_used),
+    .dec_rs2         (dec_rs2),
+    .dec_rs2_used    (dec_rs2_used),
+    .inflight_count  (inflight_count),
+    .comp_valid      (comp_valid),
+    .comp_tracked    (comp_tracked),
+    .old_valid       (old_valid),
+    .overrun_flag    (overrun_flag),
+    .untracked_mode  (untracked_mode),
+    .cap_decode_epoch(cap_decode_epoch),
+    .cap_fetch_valid (cap_fetch_valid),
+    .cap_fetch_epoch (cap_fetch_epoch),
+    .mon_epoch       (mon_epoch),
+    .mon_epoch_valid (mon_epoch_valid),
+    .fetch_seen      (u_epoch_check.fetch_seen_reg),
+    .fetch_epoch     (u_epoch_check.fetch_epoch_reg),
+    .cap_exec_fire   (cap_exec_fire),
+    .cap_exec_kill   (cap_exec_kill),
+    .comp_wrong      (comp_wrong),
+    .comp_kind       (comp_kind),
+    .reg_write       (reg_write),
+    .fallback        (u_scoreboard.fallback_reg),
+    .slot_valid      (u_scoreboard.slot_valid_reg),
+    .slot_kind       (u_scoreboard.slot_kind_reg),
+    .slot_dst        (u_scoreboard.slot_dst_reg),
+    .slot_dst_valid  (u_scoreboard.slot_dst_valid_reg),
+    .slot_wrong      (u_scoreboard.slot_wrong_reg),
+    .slot_instr      (u_scoreboard.slot_instr_reg),
+    .m_axis_tready   (m_axis_tready),
+    .fifo_wr_en      (fifo_wr_en),
+    .fifo_wr_data    (fifo_wr_data),
+    .delta_sat       (delta_sat),
+    .drop_event      (drop_event),
+    .ctrl_enable     (ctrl_enable),
+    .mode_post_count (mode_post_count),
+    .reg_wr_en       (reg_wr_en),
+    .reg_wr_addr     (reg_wr_addr),
+    .reg_wr_err      (reg_wr_err),
+    .reg_rd_en       (reg_rd_en),
+    .reg_rd_addr     (reg_rd_addr),
+    .reg_rd_err      (reg_rd_err)
 );

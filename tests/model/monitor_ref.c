@@ -104,6 +104,10 @@ static struct {
     /* epoch, redirect window, expected PC */
     unsigned mon_epoch;
     int      mon_epoch_valid;
+    /* the epoch of the latest captured fetch, followed in every cycle since reset, whatever
+       the state: the right-path epoch that the first issue of a session adopts */
+    unsigned fetch_epoch;
+    int      fetch_seen;
     int      win_open;
     uint64_t win_target;
     unsigned win_epoch;
@@ -684,7 +688,11 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         /* overrun: every issue that leaves more than SB_SIZE in flight */
         if (df && inflight + 1 - xf > m.p.sb_size)
             overrun = 1;
-        int wrong_issue = m.mon_epoch_valid && c.decode_epoch != m.mon_epoch;
+        /* the epoch in force for this issue: before the first issue of the session, the
+           fetch side's (fetches of earlier cycles only), else the issue's own */
+        const unsigned epoch_now = m.mon_epoch_valid ? m.mon_epoch
+                                   : m.fetch_seen ? m.fetch_epoch : (unsigned)c.decode_epoch;
+        int wrong_issue = c.decode_epoch != epoch_now;
         newe.pc = c.decode_pc;
         newe.instr = c.decode_instr;
         newe.dst = di.rd;
@@ -740,7 +748,11 @@ void monref_step(const tap_pins_t *cap_in, int tready)
             stale_reg = 1;
         if (c.dmem_valid && c.dmem_write && old_valid && old.wrong)
             stale_mem = 1;
-        if (wb && (!xf || underrun || (comp_tracked && (!comp.dst_valid || comp.dst != c.wb_rd))))
+        /* an untracked completion or a stored UNKNOWN one (destination not decoded) accepts
+           any register write */
+        if (wb && (!xf || underrun ||
+                   (comp_tracked && comp.kind != KIND_UNKNOWN &&
+                    (!comp.dst_valid || comp.dst != c.wb_rd))))
             orphan = 1;
         /* the dual of the orphan: a stored right-path entry with a destination completes
            without kill and no register write is on the tap (a write to another rd is ORPHAN) */
@@ -783,7 +795,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         unsigned ep = m.mon_epoch;
         int epv = m.mon_epoch_valid;
         if (df && !epv) {
-            ep = c.decode_epoch;
+            ep = epoch_now;
             epv = 1;
         }
         if (rp_redirect)
@@ -1021,6 +1033,12 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         info->ts_clear_kept = step_err && m.st_clear_ts_step;
         m.ts_prev = c.ts_value;
         m.ts_prev_valid = 1;
+    }
+    /* the fetch epoch: loaded by every captured fetch, in any state; it counts from the
+       next cycle on (a fetch in the first issue's own cycle does not) */
+    if (c.fetch_valid) {
+        m.fetch_epoch = c.fetch_epoch;
+        m.fetch_seen = 1;
     }
 
     /* ---- register writes take effect --------------------------------------------------------- */

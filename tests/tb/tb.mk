@@ -336,6 +336,16 @@ $(foreach seed,19 20,$(eval $(call tb_test,spare0,fuzz_$(seed),,+test=script +sc
 $(foreach config,default small large misc release_large spare0,\
   $(eval $(call tb_test,$(config),script_spare_gap,,+test=script +script=spare_gap +seed=3)))
 
+# ---- arming beside an old-epoch instruction (the first issue takes the fetch side's epoch)
+# after a disable and enable, after a monitor reset and on a two-stage core; unknown
+# instructions' register writes (accepted, stale on the wrong path, no lost writeback); last,
+# so that the seeds of the runs above stay
+TB_ARM_SCRIPTS := arm_reenable arm_reset arm_two_stage unknown_wb
+$(foreach script,$(TB_ARM_SCRIPTS),$(eval $(call tb_test,default,script_$(script),,+test=script +script=$(script) +seed=31)))
+$(foreach script,$(TB_ARM_SCRIPTS),$(eval $(call tb_test,misc,script_$(script),,+test=script +script=$(script) +seed=32)))
+$(foreach script,arm_reenable unknown_wb,$(eval $(call tb_test,small,script_$(script),,+test=script +script=$(script) +seed=33)))
+
 # every top-level run of this file (the detection table over them: detect-table)
 .PHONY: tb
 tb: $(filter-out $(TB_DETECT_TABLE),$(filter $(RESULTS)/tb/%,$(TEST_RESULTS)))
+

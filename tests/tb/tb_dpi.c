@@ -178,6 +178,8 @@ int tb_script_checkpoint_reg(int i, int *addr, int *mask, int *value)
     return pin;
 }
 
+int tb_script_checkpoint_kind(int i) { return script_checkpoint_kind(i); }
+
 long long tb_script_figure(const char *name) { return script_figure(name); }
 
 /* ---- reference ---------------------------------------------------------------------------- */

@@ -1,7 +1,8 @@
 /* Directed tap scripts: pin sequences written by hand for the specification's corner cases
    (load-use after a misprediction, a scoreboard of stores and branches, x0, delta saturation
    with overflow, stream capacity, extension records, lost writebacks, the cross-trigger, the
-   spare slots, their exhaustion and the gap, checking in FROZEN), with hand-derived expectations. */
+   spare slots, their exhaustion and the gap, checking in FROZEN, arming beside an old-epoch
+   instruction, unknown instructions' writebacks), with hand-derived expectations. */
 #include "tb_scripts.h"
 
 #include <stdlib.h>
@@ -21,6 +22,8 @@ enum {
 };
 
 /* STATUS fields */
+#define S_STATE       0x03u
+#define S_WAIT_EMPTY  0x01u
 #define S_ARMED       0x02u
 #define S_FROZEN      0x03u
 #define S_RAW_PAUSED  (1u << 2)
@@ -31,12 +34,14 @@ enum {
 #define S_CHECKED     0x00ff00bfu     /* STATE to UNTRACKED and INFLIGHT; not TS_STEP nor the FIFO level */
 
 /* Register offsets the checkpoints read. */
+#define R_CTRL        0x010u
 #define R_STATUS      0x018u
 #define R_IRQ_STATUS  0x024u
 #define R_CAP_PC_LO   0x038u
 #define R_CAP_INSTR   0x040u
 #define R_CAP_CLASS   0x044u
 #define R_STICKY      0x050u
+#define R_COUNT1      0x064u
 #define R_COUNT5      0x074u
 #define R_COUNT7      0x07Cu
 #define R_RETIRED_LO  0x088u
@@ -59,11 +64,12 @@ static struct {
     int             len, cap;
     struct { int pin, classes; } expect[MAX_EXPECT];
     int             nexpect;
-    struct { int pin; uint32_t addr, mask, value; } check[MAX_CHECK];
+    struct { int pin, kind; uint32_t addr, mask, value; } check[MAX_CHECK];
     int             ncheck;
     struct { const char *name; long long value; } figure[MAX_FIGURE];
     int             nfigure;
     int             busy_until;     /* pipe_empty held low on the pins before this index */
+    int             busy_from2, busy_until2;   /* ... and on the pins of this range */
 } s;
 
 /* ---- instruction encodings ------------------------------------------------------------ */
@@ -83,6 +89,12 @@ static uint32_t SW(int rs2, int rs1, int imm)
     uint32_t u = (uint32_t)imm & 0xfff;
     return 0x23u | (u & 31) << 7 | 2u << 12 | (uint32_t)rs1 << 15 | (uint32_t)rs2 << 20 | (u >> 5) << 25;
 }
+/* encodings outside the decoded base subset: kind UNKNOWN, no destination */
+#define CSRRS_X5_MCYCLE  0xB00022F3u    /* CSRRS x5, mcycle, x0 */
+#define CSRRS_X0_MCYCLE  0xB0002073u    /* CSRRS x0, mcycle, x0 */
+#define MUL_X6_X1_X1     0x02108333u
+#define MUL_X8_X1_X1     0x02108433u
+#define FENCE_ALL        0x0FF0000Fu    /* FENCE iorw, iorw: known, no destination */
 static uint32_t BEQ(int rs1, int rs2, int offset)
 {
     uint32_t u = (uint32_t)offset & 0x1fff;
@@ -159,10 +171,11 @@ static void expect(int pin, int classes)
     }
 }
 
-static void checkpoint_at(int pin, uint32_t addr, uint32_t mask, uint32_t value)
+static void check_add(int pin, int kind, uint32_t addr, uint32_t mask, uint32_t value)
 {
     if (s.ncheck < MAX_CHECK) {
         s.check[s.ncheck].pin = pin;
+        s.check[s.ncheck].kind = kind;
         s.check[s.ncheck].addr = addr;
         s.check[s.ncheck].mask = mask;
         s.check[s.ncheck].value = value;
@@ -170,9 +183,26 @@ static void checkpoint_at(int pin, uint32_t addr, uint32_t mask, uint32_t value)
     }
 }
 
+static void checkpoint_at(int pin, uint32_t addr, uint32_t mask, uint32_t value)
+{
+    check_add(pin, SCRIPT_CHECK_READ, addr, mask, value);
+}
+
 static void checkpoint(int pin, uint32_t mask, uint32_t value)
 {
     checkpoint_at(pin, R_STATUS, mask, value);
+}
+
+/* A register write by the testbench from the pin on, in the checkpoint order. */
+static void write_at(int pin, uint32_t addr, uint32_t value)
+{
+    check_add(pin, SCRIPT_CHECK_WRITE, addr, 0, value);
+}
+
+/* A monitor reset (rst_n low for the given cycles) from the pin on, in the checkpoint order. */
+static void reset_at(int pin, int cycles)
+{
+    check_add(pin, SCRIPT_CHECK_RESET, 0, 0, (uint32_t)cycles);
 }
 
 static void figure(const char *name, long long value)
@@ -1196,6 +1226,231 @@ static int build_extension(void)
     return 0;
 }
 
+/* ---- arming beside an old-epoch instruction ------------------------------------------------- */
+
+/* One cycle of a three-stage core's flow: the instruction at pc issues, the one before it
+   (destination prev_rd, 0 for none) completes with its write, and the next one is fetched.
+   Independent ADDIs (source x0), so that no issue waits. Returns the issued destination. */
+static int flow3_cycle(int i, uint64_t pc, int epoch, int prev_rd)
+{
+    int rd = 1 + i % 7;
+    fetch(i, pc + 4, epoch);
+    issue(i, pc, ADDI(rd, 0, i & 0x3ff), epoch);
+    if (prev_rd != 0) {
+        fire(i, 0, 0, 0);
+        writeback(i, prev_rd, (uint64_t)((i - 1) & 0x3ff));
+    }
+    return rd;
+}
+
+/* A taken BEQ to pc + 0x40 on a correct three-stage core that drops the instruction behind it
+   by its epoch: the branch issues at i with the completion of the one before, redirects at
+   i + 1 while pc + 4 waits in decode, the target is fetched at i + 2 with the new epoch, pc + 4
+   issues at i + 3 with the old one (pipe_empty is high there) and completes with kill at
+   i + 4, where the caller issues the target. */
+static void taken_branch3(int i, uint64_t pc, int epoch, int new_epoch, int prev_rd)
+{
+    fetch(i, pc + 4, epoch);
+    issue(i, pc, BEQ(0, 0, 0x40), epoch);
+    if (prev_rd != 0) {
+        fire(i, 0, 0, 0);
+        writeback(i, prev_rd, (uint64_t)((i - 1) & 0x3ff));
+    }
+    fire(i + 1, 0, 1, pc + 0x40);
+    fetch(i + 2, pc + 0x40, new_epoch);
+    issue(i + 3, pc + 4, ADDI(6, 0, 1), epoch);
+    fire(i + 4, 1, 0, 0);
+}
+
+/* A correct three-stage core in one continuous flow (pipe_empty low) while software ends the
+   session and enables again, or while the monitor is reset (rst_n low two cycles): the monitor
+   waits in WAIT_EMPTY until a taken branch, and arms at the pipe_empty where the instruction
+   fetched before the redirect issues with the old epoch. The first issue takes the epoch of the
+   fetch side (the target's, fetched before it), so it is wrong-path and its kill is no retire;
+   the target path is the right path, and its own later redirect is followed: no violation. */
+static int build_arm_epoch(int by_reset)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e0 = 0, e1 = 1 & (int)mask, e2 = 2 & (int)mask;
+    int branch = 10 + 3 * HOLD_CYCLES, i, rd = 0;
+    uint64_t pc = PC0;
+    fetch(0, pc, e0);
+    for (i = 1; i < branch; i++, pc += 4)
+        rd = flow3_cycle(i, pc, e0, rd);
+    if (by_reset) {
+        reset_at(10, 2);
+    } else {
+        write_at(10, R_CTRL, 0);
+        write_at(11, R_CTRL, 1);
+    }
+    checkpoint(12, S_STATE, S_WAIT_EMPTY);          /* waiting, with the flow running */
+    taken_branch3(branch, pc, e0, e1, rd);          /* arming at branch + 3 */
+    pc += 0x40;
+    rd = 0;
+    for (i = branch + 4; i < branch + 14; i++, pc += 4)
+        rd = flow3_cycle(i, pc, e1, rd);
+    checkpoint(branch + 8, S_STATE, S_ARMED);
+    taken_branch3(i, pc, e1, e2, rd);               /* followed: the target path is checked */
+    pc += 0x40;
+    rd = 0;
+    for (i += 4; i < branch + 28; i++, pc += 4)
+        rd = flow3_cycle(i, pc, e2, rd);
+    fire(i, 0, 0, 0);
+    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
+    checkpoint_at(i + 4, R_STICKY, 0x1ffu, 0);
+    checkpoint_at(i + 5, R_CAP_CLASS, 0x1ffu, 0);
+    at(i + 5 + 3 * HOLD_CYCLES);
+    figure("triggers", 0);
+    figure("sessions", 2);
+    return 0;
+}
+
+static int build_arm_reenable(void) { return build_arm_epoch(0); }
+static int build_arm_reset(void)    { return build_arm_epoch(1); }
+
+/* One cycle of a two-stage core: the instruction at pc issues and completes with its write,
+   and the next one is fetched. Returns pc + 4. */
+static uint64_t flow2_cycle(int i, uint64_t pc, int epoch)
+{
+    int rd = 1 + i % 7;
+    fetch(i, pc + 4, epoch);
+    issue(i, pc, ADDI(rd, 0, i & 0x3ff), epoch);
+    fire(i, 0, 0, 0);
+    writeback(i, rd, (uint64_t)(i & 0x3ff));
+    return pc + 4;
+}
+
+/* A two-stage core. Arming in the cycle of a taken branch that also fetches its target with
+   the new epoch: a fetch in the first issue's own cycle does not count, so the branch is
+   right-path and its redirect is followed. Then, after a disable and enable with pipe_empty
+   held low, arming where the instruction fetched before a redirect issues with the old epoch
+   after the target's fetch: wrong-path, killed, no retire. No violation. */
+static int build_arm_two_stage(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e0 = 0, e1 = 1 & (int)mask, e2 = 2 & (int)mask;
+    int i, branch;
+    uint64_t pc = PC0;
+    at(0);
+    s.busy_until = 10;                              /* arming: capture of pin 10 */
+    for (i = 1; i < 10; i++)
+        pc = flow2_cycle(i, pc, e0);
+    issue(10, pc, BEQ(0, 0, 0x40), e0);
+    fire(10, 0, 1, pc + 0x40);
+    fetch(10, pc + 0x40, e1);                       /* the target, in the branch's own cycle */
+    pc += 0x40;
+    branch = 40 + 3 * HOLD_CYCLES;
+    for (i = 11; i < branch; i++)
+        pc = flow2_cycle(i, pc, e1);
+    write_at(40, R_CTRL, 0);
+    write_at(41, R_CTRL, 1);
+    checkpoint(42, S_STATE, S_WAIT_EMPTY);
+    s.busy_from2 = 40;
+    s.busy_until2 = branch + 2;                     /* arming: capture of pin branch + 2 */
+    issue(branch, pc, BEQ(0, 0, 0x40), e1);
+    fire(branch, 0, 1, pc + 0x40);
+    fetch(branch, pc + 4, e1);
+    fetch(branch + 1, pc + 0x40, e2);               /* pc + 4 waits in decode */
+    issue(branch + 2, pc + 4, ADDI(6, 0, 1), e1);
+    fire(branch + 2, 1, 0, 0);
+    pc += 0x40;
+    for (i = branch + 3; i < branch + 13; i++)
+        pc = flow2_cycle(i, pc, e2);
+    checkpoint_at(i + 4, R_STATUS, S_STATE, S_ARMED);
+    checkpoint_at(i + 5, R_STICKY, 0x1ffu, 0);
+    checkpoint_at(i + 6, R_CAP_CLASS, 0x1ffu, 0);
+    at(i + 6 + 3 * HOLD_CYCLES);
+    figure("mode", 0x000002FF);
+    figure("irq_enable", 0);
+    figure("start_waiting", 1);
+    figure("triggers", 0);
+    figure("sessions", 3);                          /* the first ends for the MODE write */
+    return 0;
+}
+
+/* ---- unknown instructions' writebacks ------------------------------------------------------ */
+
+/* A two-stage core (one cycle per instruction unless said). A CSR read and an M-extension
+   result (kind UNKNOWN, destination not decoded) write their registers in their completion
+   cycles, a same-cycle insert and a stored entry: accepted. A stored UNKNOWN completing
+   without a write or with a write of x0: no LOST_WB (no destination). A known instruction
+   without a destination that writes is still ORPHAN. Wrong-path UNKNOWN writers: killed, a
+   stale write alone; retired, with PCSEQ; never ORPHAN. */
+static int build_unknown_wb(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e1 = 1 & (int)mask, e2 = 2 & (int)mask;
+    at(0);
+    fetch(1, 0x100, 0);
+    /* the sequence of a correct core: ADDI x1; CSRRS x5; MUL x6 over two cycles; ADD x7 */
+    issue(2, 0x100, ADDI(1, 0, 3), 0);
+    fire(2, 0, 0, 0);
+    writeback(2, 1, 3);
+    fetch(2, 0x104, 0);
+    issue(3, 0x104, CSRRS_X5_MCYCLE, 0);
+    fire(3, 0, 0, 0);
+    writeback(3, 5, 12345);
+    fetch(3, 0x108, 0);
+    issue(4, 0x108, MUL_X6_X1_X1, 0);
+    fetch(4, 0x10C, 0);
+    fire(5, 0, 0, 0);
+    writeback(5, 6, 9);
+    issue(6, 0x10C, ADD(7, 5, 6), 0);
+    fire(6, 0, 0, 0);
+    writeback(6, 7, 12354);
+    fetch(6, 0x110, 0);
+    /* a stored UNKNOWN without a write, a same-cycle one writing x0: nothing */
+    issue(7, 0x110, MUL_X8_X1_X1, 0);
+    fetch(7, 0x114, 0);
+    fire(8, 0, 0, 0);
+    issue(9, 0x114, CSRRS_X0_MCYCLE, 0);
+    fire(9, 0, 0, 0);
+    writeback(9, 0, 777);
+    fetch(9, 0x118, 0);
+    /* a known instruction without a destination is no UNKNOWN: its write is ORPHAN */
+    issue(10, 0x118, FENCE_ALL, 0);
+    fire(10, 0, 0, 0);
+    writeback(10, 9, 0x99);
+    expect(10, CL_ORPHAN);
+    fetch(10, 0x11C, 0);
+    /* a taken branch; the CSRRS behind it completes with kill and still writes x5 */
+    issue(12, 0x11C, BEQ(0, 0, 0x40), 0);
+    fire(12, 0, 1, 0x15C);
+    fetch(12, 0x120, 0);
+    issue(13, 0x120, CSRRS_X5_MCYCLE, 0);
+    fire(13, 1, 0, 0);
+    writeback(13, 5, 4242);
+    expect(13, CL_STALE_REG);
+    fetch(13, 0x15C, e1);
+    issue(14, 0x15C, ADDI(1, 0, 1), e1);
+    fire(14, 0, 0, 0);
+    writeback(14, 1, 1);
+    fetch(14, 0x160, e1);
+    /* a taken branch; the MUL behind it retires with its write */
+    issue(15, 0x160, BEQ(0, 0, 0x40), e1);
+    fire(15, 0, 1, 0x1A0);
+    fetch(15, 0x164, e1);
+    issue(16, 0x164, MUL_X6_X1_X1, e1);
+    fire(16, 0, 0, 0);
+    writeback(16, 6, 1);
+    expect(16, CL_STALE_REG | CL_PCSEQ);
+    fetch(16, 0x1A0, e2);
+    issue(17, 0x1A0, ADDI(2, 0, 2), e2);
+    fire(17, 0, 0, 0);
+    writeback(17, 2, 2);
+    checkpoint_at(24, R_CAP_CLASS, 0x1ffu, CL_ORPHAN);
+    checkpoint_at(25, R_CAP_PC_LO, 0xffffffffu, 0x118u);
+    checkpoint_at(26, R_CAP_INSTR, 0xffffffffu, FENCE_ALL);
+    checkpoint_at(27, R_STICKY, 0x1ffu, CL_STALE_REG | CL_PCSEQ | CL_ORPHAN);
+    checkpoint_at(28, R_COUNT5, 0xffffffffu, 1);
+    checkpoint_at(29, R_COUNT1, 0xffffffffu, 2);
+    at(29 + 7 * HOLD_CYCLES);
+    /* completions without kill: pins 2, 3, 5, 6, 8, 9, 10, 12, 14, 15, 16 and 17 */
+    figure("retire_records", 12);
+    figure("triggers", 1);
+    return 0;
+}
+
 /* ---- fuzz: bad input on the tap --------------------------------------------------------------- */
 
 static uint32_t fuzz_state;
@@ -1396,6 +1651,14 @@ int script_build(const char *name, const script_config_t *cfg)
         rc = build_frozen_checks();
     else if (strcmp(name, "frozen_capture") == 0)
         rc = build_frozen_capture();
+    else if (strcmp(name, "arm_reenable") == 0)
+        rc = build_arm_reenable();
+    else if (strcmp(name, "arm_reset") == 0)
+        rc = build_arm_reset();
+    else if (strcmp(name, "arm_two_stage") == 0)
+        rc = build_arm_two_stage();
+    else if (strcmp(name, "unknown_wb") == 0)
+        rc = build_unknown_wb();
     else if (strcmp(name, "fuzz") == 0)
         rc = build_fuzz();
     else
@@ -1403,6 +1666,8 @@ int script_build(const char *name, const script_config_t *cfg)
     if (rc == 0 && strcmp(name, "fuzz") != 0)
         derive_pipe_empty();
     for (int i = 0; rc == 0 && i < s.busy_until && i < s.len; i++)
+        s.cyc[i].pins.pipe_empty = 0;
+    for (int i = s.busy_from2; rc == 0 && i < s.busy_until2 && i < s.len; i++)
         s.cyc[i].pins.pipe_empty = 0;
     return rc;
 }
@@ -1447,6 +1712,8 @@ int script_checkpoint_reg(int i, uint32_t *addr, uint32_t *mask, uint32_t *value
     *value = s.check[i].value;
     return s.check[i].pin;
 }
+
+int script_checkpoint_kind(int i) { return s.check[i].kind; }
 
 long long script_figure(const char *name)
 {

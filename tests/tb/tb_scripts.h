@@ -29,10 +29,17 @@ int  script_expect_count(void);
 void script_expect(int i, int *pin_index, int *classes);
 
 /* Pin indices at which the testbench reads a register, STATUS unless named (the script
-   holds its state there), with the expected value under a mask. */
+   holds its state there), with the expected value under a mask, or an action (below), in
+   pin order. */
 int  script_checkpoint_count(void);
 int  script_checkpoint(int i, uint32_t *status_mask, uint32_t *status_value);
 int  script_checkpoint_reg(int i, uint32_t *addr, uint32_t *mask, uint32_t *value);
+/* What the testbench does at a checkpoint: read and compare (the value under the mask), write
+   the value to the register (OKAY expected), or hold the monitor's rst_n low for value cycles
+   with the bus idle (the pins pause in the reset cycles; those of the cycle before it are
+   captured but never checked). */
+enum { SCRIPT_CHECK_READ = 0, SCRIPT_CHECK_WRITE = 1, SCRIPT_CHECK_RESET = 2 };
+int  script_checkpoint_kind(int i);
 
 /* Hand-derived figures of the stream, and the MODE and IRQ_ENABLE the script runs with
    ("mode", "irq_enable"; "start_waiting" 1: it starts in WAIT_EMPTY rather than armed), by

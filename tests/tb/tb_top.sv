@@ -61,6 +61,7 @@ module tb_top #(
     output int mask,
     output int value
   );
+  import "DPI-C" function int tb_script_checkpoint_kind(input int i);
   import "DPI-C" function longint tb_script_figure(input string name);
   import "DPI-C" function void tb_script_request_length(input int cycles);
   import "DPI-C" function void tb_ref_reset_cycle();
@@ -110,6 +111,8 @@ module tb_top #(
 
   // ------------------------------------------------------------------ constants
   localparam int SRC_IDLE = 0, SRC_CORE = 1, SRC_SCRIPT = 2;
+  // what a script checkpoint does (tb_scripts.h)
+  localparam int CHECK_READ = 0, CHECK_WRITE = 1, CHECK_RESET = 2;
   localparam int TR_HIGH = 0, TR_RANDOM = 1, TR_BURST = 2, TR_LONG = 3, TR_SCRIPT = 4;
   localparam int REC_START = 1, REC_RETIRE = 2, REC_KILLED = 3, REC_VIOLATION = 4;
   localparam int REC_EXTENSION = 5, REC_MARKER = 6, REC_END = 7;
@@ -326,6 +329,10 @@ module tb_top #(
   byte unsigned hist_ref_flags[];
   byte unsigned hist_pins[];  // [0] fire without kill, [1] fire with kill, [2] pipe_empty
   bit [63:0] hist_ts[];  // ts_value driven in each monitor cycle
+  // per cycle since the start of the run (monitor resets included), for the script's pulses
+  int hist_script_pin[];  // script pin index driven in that cycle, -1 for none
+  byte unsigned hist_run_pulse[];  // violation_pulse of that cycle
+  bit hist_run_compared[];  // rst_n was high and the outputs were compared
 
   // shared timebase
   bit [63:0] ts_now;  // ts_value driven in the current cycle
@@ -896,6 +903,10 @@ module tb_top #(
         );
     end
     if (mon_cycle < hist_pulse.size()) hist_pulse[mon_cycle] = violation_pulse;
+    if (total_cycles < hist_run_pulse.size()) begin
+      hist_run_pulse[total_cycles] = violation_pulse;
+      hist_run_compared[total_cycles] = 1;
+    end
     if (trigger === 1'b1) dut_triggers++;
     if (m_axis_tvalid && m_axis_tready) begin
       bit [255:0] rec = '0;
@@ -986,6 +997,8 @@ module tb_top #(
     end
     if (source == SRC_SCRIPT && next_mon < 0) source = SRC_IDLE;
     if (source == SRC_SCRIPT && tb_script_index() == 0) script_base = next_mon;
+    if (source == SRC_SCRIPT && total_cycles + 1 < hist_script_pin.size())
+      hist_script_pin[total_cycles+1] = tb_script_index();
     // the script's tready belongs to the pins it drives in the same cycle
     if (tready_mode == TR_SCRIPT && !drain_mode)
       m_axis_tready <= 1'(tb_script_tready(tb_script_index()));
@@ -1871,20 +1884,31 @@ module tb_top #(
       if (next_checkpoint < checkpoint_count) begin
         int addr, mask, value;
         int pin = tb_script_checkpoint_reg(next_checkpoint, addr, mask, value);
+        int kind = tb_script_checkpoint_kind(next_checkpoint);
         if (tb_script_index() >= pin) begin
           bit [31:0] data;
-          read_value(12'(addr), data);
-          if ((data & 32'(mask)) !== (32'(value) & 32'(mask)))
-            $fatal(
-                1,
-                "cycle %0d: checkpoint %0d: register 0x%03h expected %08h under mask %08h got %08h",
-                mon_cycle,
-                next_checkpoint,
-                addr,
-                value & mask,
-                mask,
-                data & mask
-            );
+          if (kind == CHECK_WRITE) begin
+            write_ok(12'(addr), 32'(value));
+          end else if (kind == CHECK_RESET) begin
+            // a monitor reset in operation, with both bus channels idle
+            wait_bus_idle();
+            reset_left = value;
+            wait_cycles(value + 1);
+            bus_pause = 0;
+          end else begin
+            read_value(12'(addr), data);
+            if ((data & 32'(mask)) !== (32'(value) & 32'(mask)))
+              $fatal(
+                  1,
+                  "cycle %0d: checkpoint %0d: register 0x%03h expected %08h under mask %08h got %08h",
+                  mon_cycle,
+                  next_checkpoint,
+                  addr,
+                  value & mask,
+                  mask,
+                  data & mask
+              );
+          end
           next_checkpoint++;
           continue;
         end
@@ -1906,34 +1930,44 @@ module tb_top #(
     wait_cycles(10);
     finish_session();
     report_figures();
-    // pulses by hand: exactly the listed ones, nothing elsewhere (the fuzz lists none)
-    for (
-        longint m = 0;
-        script_name != "fuzz" && m < tb_script_len() + 2 && m + script_base < hist_pulse.size();
-        m++
-    ) begin
-      int expected = 0;
-      for (int i = 0; i < expect_count; i++) begin
-        int pin;
-        int classes = tb_script_expect(i, pin);
-        if (pin + 2 == m) expected = classes;
+    // pulses by hand: exactly the listed ones, nothing elsewhere (the fuzz lists none). The
+    // pulse of a pin cycle shows two cycles later; cycles are counted over the whole run, so that
+    // a monitor reset inside the script (its cycles not compared, the pins paused) keeps the map.
+    if (script_name != "fuzz") begin
+      longint first = -1, last = -1;
+      foreach (hist_script_pin[t]) begin
+        if (hist_script_pin[t] == 0 && first < 0) first = t;
+        if (hist_script_pin[t] == tb_script_len() - 1) last = t;
       end
-      if (hist_pulse[m+script_base] != 8'(expected))
-        $fatal(
-            1,
-            "cycle %0d (script pin %0d + 2): script pulse expected %02h (%s) got %02h",
-            m + script_base,
-            m - 2,
-            expected,
-            class_names(
-                expected
-            ),
-            hist_pulse[m+script_base]
-        );
+      for (longint t = first; first >= 0 && t <= last + 2 && t < hist_run_pulse.size(); t++) begin
+        int expected = 0;
+        int pin_driven = (t >= 2) ? hist_script_pin[t-2] : -1;
+        if (!hist_run_compared[t]) continue;
+        for (int i = 0; i < expect_count; i++) begin
+          int pin;
+          int classes = tb_script_expect(i, pin);
+          if (pin_driven >= 0 && pin == pin_driven) expected = classes;
+        end
+        if (hist_run_pulse[t] != 8'(expected))
+          $fatal(
+              1,
+              "run cycle %0d (script pin %0d + 2): script pulse expected %02h (%s) got %02h",
+              t,
+              pin_driven,
+              expected,
+              class_names(
+                  expected
+              ),
+              hist_run_pulse[t]
+          );
+      end
+      if (first < 0 || last < 0) $fatal(1, "the script's pins were not all driven");
     end
     fig = tb_script_figure("triggers");
     if (fig >= 0 && dut_triggers != fig)
       $fatal(1, "trigger pulses expected %0d got %0d", fig, dut_triggers);
+    fig = tb_script_figure("sessions");
+    if (fig >= 0 && sessions != fig) $fatal(1, "START records expected %0d got %0d", fig, sessions);
     fig = tb_script_figure("freeze_end");
     if (fig >= 0) begin
       longint seen = -1;
@@ -2130,6 +2164,10 @@ module tb_top #(
     hist_ref_flags = new[max_cycles + 8];
     hist_pins = new[max_cycles + 8];
     hist_ts = new[max_cycles + 8];
+    hist_script_pin = new[max_cycles + 8];
+    foreach (hist_script_pin[k]) hist_script_pin[k] = -1;
+    hist_run_pulse = new[max_cycles + 8];
+    hist_run_compared = new[max_cycles + 8];
 
     rc = tb_setup(
         elf_path,

@@ -1,10 +1,10 @@
 // Unit test of apron_retire (combinational): the register-write test, every ORPHAN and LOST_WB
-// case and every retire-event field, exhaustively over the control pins and then on seeded
-// random data, against a reference written from doc/spec.rst ("Violation classes" and "Unit
-// interfaces"). The tracked right-path decision comes from the scoreboard as comp_right; the
-// bench derives it as the scoreboard defines it. The unit holds no state, so reset in operation
-// does not apply.
+// case (stored UNKNOWN entries included) and every retire-event field, exhaustively over the
+// control pins, then on seeded random data, against a reference written from the block
+// specification ("Violation classes", "Unit interfaces"); comp_right is derived as the scoreboard
+// defines it. The unit holds no state, so reset in operation does not apply.
 `timescale 1ns / 1ps
+`include "apron_defs.vh"
 
 module tb_retire #(
     parameter integer XLEN = 32
@@ -31,6 +31,7 @@ module tb_retire #(
   logic [31:0] comp_instr;
   logic [4:0] comp_dst;
   logic comp_dst_valid;
+  logic [`APRON_KIND_W-1:0] comp_kind;
   logic [XLEN-1:0] expected_pc;
   wire reg_write;
   wire orphan_flag;
@@ -62,6 +63,7 @@ module tb_retire #(
       .comp_instr       (comp_instr),
       .comp_dst         (comp_dst),
       .comp_dst_valid   (comp_dst_valid),
+      .comp_kind        (comp_kind),
       .expected_pc      (expected_pc),
       .reg_write        (reg_write),
       .orphan_flag      (orphan_flag),
@@ -100,6 +102,8 @@ module tb_retire #(
   integer case_count = 0;
   integer orphan_count = 0;
   integer lost_wb_count = 0;
+  // Writes that a stored UNKNOWN completion accepts and a decoded kind would leave orphan.
+  integer unknown_accept_count = 0;
   integer cycle_index = 0;
 
   always @(posedge clk) begin
@@ -118,14 +122,18 @@ module tb_retire #(
     logic want_lost_wb;
     logic write;
     logic tracked;
+    logic undecoded;
     logic [XLEN-1:0] want_pc;
     logic [31:0] want_instr;
     #1;
     write = cap_wb_en && (cap_wb_rd != 5'd0);
     tracked = comp_valid && comp_tracked;
+    // A stored UNKNOWN entry has no decoded destination: any write in its completion is
+    // accepted, as for an untracked completion. LOST_WB does not look at the kind.
+    undecoded = comp_kind == `APRON_KIND_UNKNOWN;
     want_valid = check_active && comp_valid;
     want_orphan = check_active && write &&
-        (!comp_valid || (comp_tracked && (!comp_dst_valid || comp_dst != cap_wb_rd)));
+        (!comp_valid || (comp_tracked && !undecoded && (!comp_dst_valid || comp_dst != cap_wb_rd)));
     want_lost_wb = check_active && comp_right && comp_dst_valid && !cap_exec_kill && !write;
     want_pc = tracked ? comp_pc : expected_pc;
     want_instr = tracked ? comp_instr : 32'd0;
@@ -218,6 +226,9 @@ module tb_retire #(
     end
     if (want_orphan) orphan_count++;
     if (want_lost_wb) lost_wb_count++;
+    if (check_active && write && comp_valid && comp_tracked && undecoded &&
+        (!comp_dst_valid || comp_dst != cap_wb_rd))
+      unknown_accept_count++;
     case_count++;
     @(negedge clk);
   endtask
@@ -228,13 +239,15 @@ module tb_retire #(
     comp_instr = rnd32();
     expected_pc = rnd_xlen();
     comp_dst = 5'(rnd32());
+    // Mostly decoded kinds, an UNKNOWN entry now and then.
+    comp_kind = chance(25) ? `APRON_KIND_UNKNOWN : `APRON_KIND_W'(rnd32() % 7);
   endtask
 
   // ------------------------------------------------------------------ directed
   // Every control combination, comp_valid only with an active fire as the scoreboard gives
   // it. wb_rd is x0, the entry's destination, or another register.
   task automatic exhaustive();
-    for (int bits = 0; bits < 512; bits++) begin
+    for (int bits = 0; bits < 1024; bits++) begin
       for (int rd_choice = 0; rd_choice < 3; rd_choice++) begin
         randomize_data();
         check_active = bits[0];
@@ -246,6 +259,7 @@ module tb_retire #(
         cap_exec_redirect = bits[6];
         cap_wb_en = bits[7];
         comp_wrong = bits[8];
+        comp_kind = bits[9] ? `APRON_KIND_UNKNOWN : `APRON_KIND_W'(rnd32() % 7);
         if (comp_dst == 5'd0) comp_dst = 5'd9;
         case (rd_choice)
           0: cap_wb_rd = 5'd0;
@@ -257,6 +271,16 @@ module tb_retire #(
     end
   endtask
 
+  localparam logic [`APRON_KIND_W-1:0] known_kinds[7] = '{
+      `APRON_KIND_OTHER,
+      `APRON_KIND_LOAD,
+      `APRON_KIND_STORE,
+      `APRON_KIND_BRANCH,
+      `APRON_KIND_JAL,
+      `APRON_KIND_JALR,
+      `APRON_KIND_SYSTEM
+  };
+
   // The ORPHAN cases one by one, each with its expected flag written out.
   task automatic orphan_cases();
     randomize_data();
@@ -265,6 +289,7 @@ module tb_retire #(
     cap_exec_kill = 1'b0;
     cap_exec_redirect = 1'b0;
     comp_dst = 5'd7;
+    comp_kind = `APRON_KIND_OTHER;
     // Writeback with no completion.
     {cap_exec_fire, comp_valid, comp_tracked, comp_dst_valid} = 4'b0000;
     {cap_wb_en, cap_wb_rd} = {1'b1, 5'd7};
@@ -292,6 +317,31 @@ module tb_retire #(
     {comp_tracked, comp_dst_valid, cap_wb_rd} = {1'b0, 1'b0, 5'd30};
     #1 if (orphan_flag !== 1'b0) $fatal(1, "orphan: untracked completion flagged");
     check_case("untracked");
+    // Stored UNKNOWN entry (a CSR read, an M-extension result): no decoded destination, so its
+    // write is accepted whatever rd, killed or not.
+    {comp_tracked, comp_dst_valid, comp_kind, cap_wb_rd} = {1'b1, 1'b0, `APRON_KIND_UNKNOWN, 5'd5};
+    #1 if (orphan_flag !== 1'b0) $fatal(1, "orphan: write of a stored UNKNOWN entry flagged");
+    check_case("unknown, write");
+    cap_exec_kill = 1'b1;
+    #1 if (orphan_flag !== 1'b0) $fatal(1, "orphan: write of a killed UNKNOWN entry flagged");
+    check_case("unknown, killed, write");
+    cap_exec_kill = 1'b0;
+    // The same write with no completion, or with an underrun fire, is still an orphan: the
+    // acceptance belongs to the completion cycle of the entry.
+    {cap_exec_fire, comp_valid, comp_tracked} = 3'b000;
+    #1 if (orphan_flag !== 1'b1) $fatal(1, "orphan: write without the UNKNOWN completion accepted");
+    check_case("unknown kind, no completion");
+    {cap_exec_fire, comp_valid, comp_tracked} = 3'b111;
+    // A known entry with no destination (a store, a branch) writing a register: still ORPHAN.
+    foreach (known_kinds[k]) begin
+      comp_kind = known_kinds[k];
+      #1
+      if (orphan_flag !== 1'b1)
+        $fatal(1, "orphan: known kind %0d without destination accepted", comp_kind);
+      check_case("known kind, no destination");
+    end
+    // Back to the untracked completion for the cases below.
+    {comp_tracked, comp_kind, cap_wb_rd}   = {1'b0, `APRON_KIND_OTHER, 5'd30};
     // x0 writes are never register writes.
     {cap_exec_fire, comp_valid, cap_wb_rd} = {1'b0, 1'b0, 5'd0};
     #1
@@ -312,6 +362,7 @@ module tb_retire #(
     randomize_data();
     check_active = 1'b1;
     comp_dst = 5'd12;
+    comp_kind = `APRON_KIND_OTHER;
     {cap_exec_fire, comp_valid, comp_tracked, comp_wrong, comp_dst_valid} = 5'b11101;
     {cap_exec_kill, cap_exec_redirect} = 2'b00;
     {cap_wb_en, cap_wb_rd} = {1'b0, 5'd12};
@@ -349,6 +400,14 @@ module tb_retire #(
     {comp_dst_valid, check_active} = 2'b10;
     #1 if (lost_wb_flag !== 1'b0) $fatal(1, "lost_wb: inactive cycle flagged");
     check_case("inactive");
+    // A stored UNKNOWN entry has no decoded destination: it owes no write and is never lost.
+    {check_active, comp_tracked, comp_dst_valid, comp_kind} = {3'b110, `APRON_KIND_UNKNOWN};
+    {cap_wb_en, cap_wb_rd} = {1'b0, 5'd12};
+    #1
+      if (lost_wb_flag !== 1'b0 || orphan_flag !== 1'b0)
+        $fatal(1, "lost_wb: UNKNOWN entry without a write flagged");
+    check_case("unknown, no write");
+    comp_kind = `APRON_KIND_OTHER;
     // No completion at all: the reported identity is the expected PC and instr 0.
     {check_active, cap_exec_fire, comp_valid, comp_tracked} = 4'b1000;
     #1
@@ -384,10 +443,16 @@ module tb_retire #(
     lost_wb_cases();
     random_phase(64'h0F1E_2D3C_4B5A_6978);
     random_phase(64'h1357_9BDF_2468_ACE0);
-    if (orphan_count < 1000 || lost_wb_count < 1000)
-      $fatal(1, "too few cases: %0d orphan, %0d lost writeback", orphan_count, lost_wb_count);
-    $display("retire XLEN=%0d: %0d cases, %0d orphan, %0d lost writeback", XLEN, case_count,
-             orphan_count, lost_wb_count);
+    if (orphan_count < 1000 || lost_wb_count < 1000 || unknown_accept_count < 1000)
+      $fatal(
+          1,
+          "too few cases: %0d orphan, %0d lost writeback, %0d UNKNOWN writes accepted",
+          orphan_count,
+          lost_wb_count,
+          unknown_accept_count
+      );
+    $display("retire XLEN=%0d: %0d cases, %0d orphan, %0d lost writeback, %0d UNKNOWN accepted",
+             XLEN, case_count, orphan_count, lost_wb_count, unknown_accept_count);
     $display("TEST PASSED");
     $finish;
   end

@@ -27,7 +27,9 @@ package scoreboard_ref_pkg;
     logic        kill;
     logic        redirect;
     logic [3:0]  mon_epoch;
-    logic        mon_epoch_valid;
+    // While the monitor epoch is not yet set: the adopted epoch (the latest earlier fetch's)
+    // minus the decode epoch; not 0 for a first issue fetched before the last redirect.
+    logic [3:0]  adopted_lead;
     // Pre-built steps name their decode epoch relative to the monitor epoch at apply time.
     logic        epoch_relative;
     logic [3:0]  epoch_offset;
@@ -189,9 +191,9 @@ package scoreboard_ref_pkg;
       new_entry.offset_is_4 = (pins.offset == 21'd4);
       new_entry.spare = overrun;
       new_entry.behind = (gap_after != 0);
-      // Wrong by epoch, unless the monitor epoch is not yet set (the first issue is right-path).
-      new_entry.wrong = pins.mon_epoch_valid &&
-          (epoch_mask(pins.decode_epoch) != epoch_mask(pins.mon_epoch));
+      // Wrong by epoch on every issue: the first issue of a session is judged against the
+      // adopted epoch, later ones against the monitor epoch.
+      new_entry.wrong = (epoch_mask(pins.decode_epoch) != epoch_mask(pins.mon_epoch));
       // RAW: every stored entry in flight at the start of the cycle, spare slots and wrong-path
       // ones included, unless RAW is paused at the start of the cycle. Only a stored entry
       // that completes now is the producer completing in the issue cycle.
@@ -637,10 +639,41 @@ package scoreboard_ref_pkg;
         expect_out(OUT_COMP_WRONG, 1, "epoch-mismatch completion comp_wrong");
       end
       flush();
-      // The first issue is right-path whatever its epoch; it also sets the epoch.
+      // A first issue in the adopted epoch is right-path, whatever the last session's epoch.
       add(tb_util::complete_of(
           tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 1, -1, -1, 4'd3)));
-      expect_out(OUT_COMP_WRONG, 0, "first issue is right-path");
+      expect_out(OUT_COMP_WRONG, 0, "first issue in the adopted epoch is right-path");
+      flush();
+      // A first issue fetched before the last redirect (older than the adopted epoch) waits in
+      // decode at arming: it is wrong-path, completes with kill, and the target path after it,
+      // in the adopted epoch, is the right path.
+      pins = tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 6, 0, -1);
+      pins.adopted_lead = 4'd1;
+      add(pins);
+      expect_out(OUT_OLD_VALID, 1, "old-epoch first issue is the oldest");
+      expect_out(OUT_OLD_WRONG, 1, "old-epoch first issue is wrong-path");
+      add(tb_util::idle());
+      expect_out(OUT_OLD_WRONG, 1, "old-epoch first issue stored wrong-path");
+      pins = tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 7, 0, -1);
+      add(tb_util::complete_of(pins, 1'b1));
+      expect_out(OUT_COMP_TRACKED, 1, "old-epoch first issue completes tracked");
+      expect_out(OUT_COMP_WRONG, 1, "old-epoch first issue completes wrong-path");
+      expect_out(OUT_COMP_RIGHT, 0, "old-epoch first issue is not comp_right");
+      add(tb_util::complete_of(tb_util::idle()));
+      expect_out(OUT_COMP_WRONG, 0, "target path in the adopted epoch comp_wrong");
+      expect_out(OUT_COMP_RIGHT, 1, "target path in the adopted epoch comp_right");
+      flush();
+      // Two-stage: an old-epoch first issue that completes with a redirect at once is
+      // wrong-path and its redirect is not followed; the next issue in the adopted epoch is
+      // right-path.
+      pins = tb_util::complete_of(
+          tb_util::issue_of(tb_util::idle(), `APRON_KIND_JAL, 1, -1, -1, 4'd2), 1'b0, 1'b1);
+      pins.adopted_lead = 4'd1;
+      add(pins);
+      expect_out(OUT_COMP_WRONG, 1, "two-stage old-epoch first issue comp_wrong");
+      expect_out(OUT_RP_REDIRECT, 0, "two-stage old-epoch first issue redirect not followed");
+      add(tb_util::complete_of(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 2, -1, -1)));
+      expect_out(OUT_COMP_RIGHT, 1, "next issue in the adopted epoch comp_right");
       flush();
       // Load-use after a misprediction while a wrong-path entry holds a slot.
       if (sb_size >= 2) begin

@@ -33,7 +33,6 @@ module tb_scoreboard #(
   logic                         cap_exec_kill;
   logic                         cap_exec_redirect;
   logic [          EPOCH_W-1:0] mon_epoch;
-  logic                         mon_epoch_valid;
   logic                         comp_valid;
   logic                         comp_tracked;
   logic [             XLEN-1:0] comp_pc;
@@ -84,7 +83,6 @@ module tb_scoreboard #(
       .cap_exec_kill     (cap_exec_kill),
       .cap_exec_redirect (cap_exec_redirect),
       .mon_epoch         (mon_epoch),
-      .mon_epoch_valid   (mon_epoch_valid),
       .comp_valid        (comp_valid),
       .comp_tracked      (comp_tracked),
       .comp_pc           (comp_pc),
@@ -114,7 +112,8 @@ module tb_scoreboard #(
   scoreboard_model model;
   logic model_known = 1'b0;
   // The monitor epoch as the epoch unit keeps it; the scoreboard takes it as an input.
-  // While unset, the epoch in force is the issuing instruction's decode epoch.
+  // While unset, the epoch in force is the adopted one (the latest earlier fetch's), which
+  // the stimulus names relative to the decode epoch.
   logic [EPOCH_W-1:0] epoch_value = '0;
   logic epoch_valid = 1'b0;
   result_t expected;
@@ -127,6 +126,7 @@ module tb_scoreboard #(
   int unsigned count_spare_insert, count_spare_comp, count_spare_wrong, count_gap_start;
   int unsigned count_gap_join, count_fallback, count_behind_gap, count_gap_comp, count_younger_comp;
   int unsigned count_overrun_untracked, count_overrun_with_comp, count_pause_end;
+  int unsigned count_first_old, count_first_adopted;
 
   function automatic void compare(string signal_name, logic [63:0] expected_value,
                                   logic [63:0] got_value);
@@ -198,9 +198,8 @@ module tb_scoreboard #(
     @(negedge clk);
     rst_n = !pins.reset;
     if (pins.epoch_relative) pins.decode_epoch = 4'(epoch_value + EPOCH_W'(pins.epoch_offset));
-    // The epoch in force: the register while set, else the issuing instruction's own epoch.
-    pins.mon_epoch = epoch_valid ? 4'(epoch_value) : pins.decode_epoch;
-    pins.mon_epoch_valid = epoch_valid;
+    // The epoch in force: the register while set, else the adopted epoch.
+    pins.mon_epoch = epoch_valid ? 4'(epoch_value) : 4'(pins.decode_epoch + pins.adopted_lead);
     pins.pc = xlen_bits(pins.pc);
     check_active = pins.active;
     cap_decode_fire = pins.issue;
@@ -221,7 +220,6 @@ module tb_scoreboard #(
     cap_exec_kill = pins.kill;
     cap_exec_redirect = pins.redirect;
     mon_epoch = EPOCH_W'(pins.mon_epoch);
-    mon_epoch_valid = pins.mon_epoch_valid;
     #1;
     current_pins = pins;
     if (pins.reset) begin
@@ -257,12 +255,22 @@ module tb_scoreboard #(
       if (!pins.active) epoch_valid = 1'b0;
       else if (!epoch_valid) begin
         if (pins.issue) begin
-          epoch_value = EPOCH_W'(pins.decode_epoch) + EPOCH_W'(expected.rp_redirect);
+          if (EPOCH_W'(pins.decode_epoch) != EPOCH_W'(pins.mon_epoch)) count_first_old++;
+          else count_first_adopted++;
+          epoch_value = EPOCH_W'(pins.mon_epoch) + EPOCH_W'(expected.rp_redirect);
           epoch_valid = 1'b1;
         end
       end else if (expected.rp_redirect) epoch_value = epoch_value + 1'b1;
     end
     cycle++;
+  endtask
+
+  // A random cycle: while the monitor epoch is not yet set, the adopted epoch is the decode
+  // epoch or, as often, another one (a first issue fetched before the last redirect).
+  task automatic random_apply(stim_t pins);
+    if (!epoch_valid && tb_util::chance(50))
+      pins.adopted_lead = 4'(1 + tb_util::rng_next() % ((1 << EPOCH_W) - 1));
+    cycle_apply(pins);
   endtask
 
   task automatic run_directed();
@@ -320,7 +328,7 @@ module tb_scoreboard #(
         if (pins.issue && !pins.fire && model.inflight >= SB_SIZE) pins.issue = 1'b0;
       end
       pins.reset = (tb_util::rng_next() % 3000 == 0);
-      cycle_apply(pins);
+      random_apply(pins);
     end
   endtask
 
@@ -351,7 +359,7 @@ module tb_scoreboard #(
         pins = overfill_issue(tb_util::idle());
         if (tb_util::chance(15))
           pins = tb_util::complete_of(pins, tb_util::chance(20), tb_util::chance(20));
-        cycle_apply(pins);
+        random_apply(pins);
       end
       churn = int'(tb_util::rng_next() % 24);
       for (int k = 0; k < churn && model.inflight > 0; k++) begin
@@ -359,15 +367,15 @@ module tb_scoreboard #(
         if (tb_util::chance(60)) pins = overfill_issue(pins);
         if (tb_util::chance(50))
           pins = tb_util::complete_of(pins, tb_util::chance(20), tb_util::chance(15));
-        cycle_apply(pins);
+        random_apply(pins);
       end
       while (model.inflight > 0) begin
         pins = tb_util::complete_of(tb_util::idle(), tb_util::chance(20), tb_util::chance(15));
         if (tb_util::chance(15)) pins = overfill_issue(pins);
-        cycle_apply(pins);
+        random_apply(pins);
       end
       // An empty cycle between overfills, sometimes an inactive one.
-      cycle_apply(tb_util::idle(!tb_util::chance(10)));
+      random_apply(tb_util::idle(!tb_util::chance(10)));
     end
   endtask
 
@@ -404,6 +412,9 @@ module tb_scoreboard #(
         count_spare_insert, count_spare_comp, count_spare_wrong, count_overrun_untracked,
         count_overrun_with_comp, count_pause_end);
     $display(
+        "tb_scoreboard: first issues in the adopted epoch %0d, in an older epoch (wrong-path) %0d",
+        count_first_adopted, count_first_old);
+    $display(
         "tb_scoreboard: gaps started %0d, joined %0d, fallbacks %0d, stored behind a gap %0d, gap completions %0d, completions behind a gap %0d",
         count_gap_start, count_gap_join, count_fallback, count_behind_gap, count_gap_comp,
         count_younger_comp);
@@ -413,6 +424,7 @@ module tb_scoreboard #(
         count_gap_join < 50 || count_fallback < 20 || count_behind_gap < 50 ||
         count_gap_comp < 100 || count_younger_comp < 50 ||
         count_overrun_untracked < 50 || count_overrun_with_comp < 50 || count_pause_end < 100 ||
+        count_first_adopted < 50 || count_first_old < 50 ||
         (SB_SPARE > 0 && (count_spare_insert < 100 || count_spare_comp < 100 ||
                           count_spare_wrong < 10)))
       $fatal(1, "coverage: a rule was reached too rarely (see the counts above)");
