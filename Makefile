@@ -27,7 +27,7 @@ VPRUNE     = find $(1) -type f \( -name '*.gch' -o -name '*.o' -o -name '*.a' -o
 RTL_FILES := $(sort $(wildcard rtl/*.v))
 SVA_FILES := $(sort $(wildcard sva/*.sv))
 TB_FILES  := $(sort $(wildcard tests/tb/*.sv tests/unit/*/*.sv tests/funnel/*.sv tests/watch/*.sv \
-  tests/axi_check/*.sv tests/jtag/*.sv tests/lockstep/*.sv tests/lockstep/*.svh))
+  tests/axi_check/*.sv tests/jtag/*.sv tests/lockstep/*.sv tests/lockstep/*.svh tests/gate/*.sv))
 TEST_RESULTS :=
 
 .PHONY: all lint elab test clean

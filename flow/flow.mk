@@ -1,8 +1,8 @@
 # Layout flow of each block on OpenROAD-flow-scripts (sky130hd), included by the Makefile:
 # make synth (synthesis and pre-layout timing of each flow/<config>/), make pnr (to a
 # routed, extracted design with per-corner sign-off figures; -j2 lays out two
-# configurations at once), make gate (the monitor's default netlist in simulation,
-# tests/gate/). One flow per configuration, its outputs in $(BUILD)/flow/<config>/ (the
+# configurations at once), make gate (every laid-out configuration's synthesized netlist in
+# simulation, tests/gate/). One flow per configuration, its outputs in $(BUILD)/flow/<config>/ (the
 # flow's WORK_HOME), never in the tree. synth-<config> and pnr-<config> run one
 # configuration; FLOW_CONFIGS="..." names the ones that synth and pnr run and report (the
 # laid-out ones by default); synth-report and pnr-report only read the reports of FLOW_CONFIGS.
