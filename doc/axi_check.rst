@@ -59,9 +59,9 @@ unit                          role
 ``apron_axi_check_addr``      one per direction: the eight address rules (combinational)
 ``apron_axi_check_lanes``     the byte-lane calculator (combinational)
 ``apron_axi_check_wtrack``    the write tracker: AW and W matching, B matching, paused mode,
-                              ages and write time-outs
-``apron_axi_check_rtrack``    the read tracker: R matching, paused mode, ages and read
-                              time-outs
+                              sync wait, ages and write time-outs
+``apron_axi_check_rtrack``    the read tracker: R matching, paused mode, sync wait, ages and
+                              read time-outs
 ``apron_axi_check_stats``     one per direction: completed count, latency sum and maximum,
                               high-water mark
 ``apron_axi_check_regs``      register map, SLVERR decode, rule enables, sticky bits, rule
@@ -157,9 +157,10 @@ Every statement below about "cycle *c*" means a capture cycle: the pins sampled 
 end of cycle *c* - 1 and judged in *c*. The *time* of cycle *c* is the 64-bit cycle
 counter in *c*: 0 in the first cycle after ``rst_n`` is released, one more every cycle.
 The capture registers reset to the idle values (every VALID and READY 0,
-``port_aresetn`` 0), so the first cycle after ``rst_n`` is a port-reset cycle.
+``port_aresetn`` 1), so the first cycle after ``rst_n`` is an ordinary cycle with every
+VALID 0, not a port-reset cycle.
 
-A cycle is a *port-reset cycle* when the captured ``port_aresetn`` is 0. A channel
+A *port-reset cycle* is a capture cycle whose sampled ``port_aresetn`` pin was 0. A channel
 *fires* (a handshake, a *beat*) in a cycle that is not a port-reset cycle and has its
 VALID and READY both 1. Trackers only see beats.
 
@@ -264,9 +265,67 @@ Port reset
 ----------
 
 In a port-reset cycle the only rules judged are X_RESET_VALID. At the end of it every
-tracker is emptied (both directions leave the paused mode), every wait count is 0 and no
-channel is waiting in the next cycle: the transactions of the port are abandoned, as the
-AXI reset abandons them.
+tracker is emptied (both directions leave the paused mode and the sync wait), every wait
+count is 0 and no channel is waiting in the next cycle: the transactions of the port are
+abandoned, as the AXI reset abandons them.
+
+Synchronisation
+---------------
+
+The checker's ``rst_n`` does not reset the port, so after it the checker may not have seen
+the transactions in flight. Each direction is in one of three modes:
+
+=========  ==================================  ==================================================
+mode       tracker                             left at the end of
+=========  ==================================  ==================================================
+tracked    the list; every rule judged         an overflow cycle (to paused)
+paused     the pending counts (see Capacity)   a drain (to tracked); a cycle whose beats would
+                                               take a pending count outside its range (to the
+                                               sync wait); a port-reset cycle (to tracked)
+sync wait  empty; the quiet count              a completed quiet run or a port-reset cycle (to
+                                               tracked, with an empty list)
+=========  ==================================  ==================================================
+
+Both directions are in the *sync wait* (*unsynchronised*) from ``rst_n``; a paused
+direction enters it when a pending count would leave its range, as that count can no
+longer prove a drain. A direction is never paused and in the sync wait at once.
+
+While a direction is in the sync wait, its tracker is empty and judges nothing, exactly
+the set that the paused mode does not judge (write: rules 36 .. 41, 45 and 47, W_OVERFLOW's
+capacity check included; read: 42 .. 44, 46 and 48), and it has no entries, so no response
+time-out of that direction fires. Its statistics count nothing, its tracker-derived capture
+fields are 0 (see Info) and no pending counts are kept. Handshake rules, READY time-outs and
+address rules are judged as always.
+
+A direction leaves the sync wait, and is tracked from the next cycle with an empty list, at
+the end of:
+
+a. a port-reset cycle (it ends the paused mode and the sync wait of both directions); or
+b. the cycle that completes a *quiet run* of that direction: QUIET consecutive capture
+   cycles, none a port-reset cycle, in which none of the direction's channels has VALID 1
+   (write: AW, W and B; read: AR and R).
+
+QUIET is RESP_TIMEOUT when RESP_TIMEOUT is not 0, else 256. The *quiet count*, 16 bits per
+direction, runs only in the sync wait: it is 0 when the sync wait begins, restarts at 0 in
+any cycle with one of the direction's VALIDs 1 (so a cycle with a beat never synchronises)
+and otherwise counts the cycle; the run completes in the first cycle in which the count,
+that cycle included, is QUIET or more (more only when RESP_TIMEOUT is lowered during a run).
+A transaction begun before the checker's reset that answers after a quiet run of
+RESP_TIMEOUT cycles is late by the checker's own time-out anyway; with the time-outs off,
+256 quiet cycles stand in for one.
+
+STATUS.W_SYNC_WAIT and R_SYNC_WAIT read 1 in every capture cycle in which their direction
+is in the sync wait: from the first cycle after ``rst_n``, or after the cycle that left the
+paused mode for it, to the cycle that synchronises it, as W_PAUSED and R_PAUSED do for the
+paused mode.
+
+A port reset synchronises exactly; a quiet run does not. Known limits, each misjudged:
+
+* with RESP_TIMEOUT 0, a response that comes more than 256 quiet cycles after its request
+  across a checker reset or a pending count leaving its range (B_NO_WRITE or R_NO_READ);
+* a write whose data led its address across the checker reset and whose address comes
+  after the quiet run;
+* a W burst that pauses for a whole quiet run (its later beats start a new write).
 
 Byte lanes
 ==========
@@ -320,9 +379,9 @@ writes in the list is the *tracked count*.
 One cycle
 ---------
 
-In each capture cycle that is not a port-reset cycle, and outside the paused mode,
-the tracker judges the cycle's beats against the list at the start of the cycle, in
-this order (every step sees the list at the start of the cycle; a write added or
+In each capture cycle that is not a port-reset cycle, outside the paused mode and the
+sync wait, the tracker judges the cycle's beats against the list at the start of the cycle,
+in this order (every step sees the list at the start of the cycle; a write added or
 changed in this cycle is seen by later cycles only):
 
 1. **B beat.** The candidates are the writes with their address and their data whose
@@ -376,10 +435,10 @@ Capacity: the paused mode
 A W_OVERFLOW request means the port has more writes in flight than the checker can
 follow. From the end of the overflow cycle the write direction is *paused*: the list is
 dropped, and rules 36 .. 41, 45 and 47 and the write statistics are not judged or
-counted, until it drains. STATUS.W_PAUSED reads 1 from the cycle after the overflow
-cycle to the drain cycle. While paused the tracker keeps three counts, set at the end
-of the overflow cycle from the list after that cycle's steps, the overflowing write
-included:
+counted, until the paused mode ends. STATUS.W_PAUSED reads 1 from the cycle after the
+overflow cycle to the cycle that ends the paused mode. While paused the tracker keeps
+three counts, set at the end of the overflow cycle from the list after that cycle's
+steps, the overflowing write included:
 
 * ADDR_PENDING: writes with their address and without their B (AW beats - B beats);
 * DATA_PENDING: writes with their address minus writes with their data (AW beats -
@@ -387,14 +446,18 @@ included:
 * W_OPEN: a data burst has begun (a beat without WLAST) and not ended.
 
 Each paused cycle adds its beats, all at once: ADDR_PENDING becomes ADDR_PENDING + (AW
-beat) - (B beat), DATA_PENDING becomes DATA_PENDING + (AW beat) - (W beat with WLAST),
-each then held inside its range; a W beat with WLAST clears W_OPEN, one without WLAST
-sets it. The direction *drains* at
-the end of the first paused cycle (the overflow cycle itself not counted) after whose
-beats ADDR_PENDING = 0, DATA_PENDING = 0 and W_OPEN = 0: every write in flight has had
-its address, its last data beat and its response. Tracking restarts in the next cycle
-with an empty list. The ranges are 0 .. 255 for ADDR_PENDING and -255 .. 255 for
-DATA_PENDING; a value outside is held at the nearer end. A port-reset cycle also ends the paused mode.
+beat) - (B beat), DATA_PENDING becomes DATA_PENDING + (AW beat) - (W beat with WLAST);
+a W beat with WLAST clears W_OPEN, one without WLAST sets it. The ranges are 0 .. 255 for
+ADDR_PENDING and -255 .. 255 for DATA_PENDING. The paused mode ends at the end of the
+first paused cycle (the overflow cycle itself not counted) that is:
+
+* a port-reset cycle (see Port reset);
+* a cycle whose beats would take a count outside its range: that count can no longer
+  prove a drain, so the write direction enters the sync wait (STATUS.W_PAUSED 0 and
+  W_SYNC_WAIT 1 from the next cycle) and synchronises as in Synchronisation;
+* else a cycle after whose beats ADDR_PENDING = 0, DATA_PENDING = 0 and W_OPEN = 0: the
+  direction *drains*, as every write in flight has had its address, its last data beat and
+  its response, and tracking restarts in the next cycle with an empty list.
 
 W_OVERFLOW fires only in the cycle that starts the paused mode.
 
@@ -405,7 +468,8 @@ The read tracker keeps a list of the *tracked reads* in AR order, at most MAX_RE
 long. A read enters the list with its AR beat and leaves it with its last R beat. Reads
 of one ID are answered in order; reads of different IDs may interleave their beats and
 complete out of order (*AMBA AXI* specification, chapter A5 "Transaction Identifiers").
-In each capture cycle that is not a port-reset cycle, outside the paused mode:
+In each capture cycle that is not a port-reset cycle, outside the paused mode and the
+sync wait:
 
 1. **R beat.** The candidates are the reads in the list at the start of the cycle whose
    ARID equals RID. None: R_NO_READ, and the beat is dropped. Else the oldest candidate
@@ -425,11 +489,14 @@ In each capture cycle that is not a port-reset cycle, outside the paused mode:
 Paused read mode: the list is dropped and rules 42 .. 44, 46 and 48 and the read
 statistics are not judged or counted. One count, READ_PENDING (8 bits), is set at the
 end of the overflow cycle to MAX_READS + 1 (the full list and the overflowing read); each
-paused cycle it becomes READ_PENDING + (AR beat) - (R beat with RLAST), held inside
-0 .. 255. The direction drains at
-the end of the first paused cycle after whose beats READ_PENDING = 0; tracking restarts
-in the next cycle with an empty list. STATUS.R_PAUSED reads 1 from the cycle after the
-overflow cycle to the drain cycle.
+paused cycle it becomes READ_PENDING + (AR beat) - (R beat with RLAST), in the range
+0 .. 255. A paused cycle whose beats would take READ_PENDING outside 0 .. 255 ends the
+paused mode for the sync wait (STATUS.R_PAUSED 0 and R_SYNC_WAIT 1 from the next cycle;
+see Synchronisation). Else the direction drains at the end of the first paused cycle after
+whose beats READ_PENDING = 0; tracking restarts in the next cycle with an empty list. A
+port-reset cycle also ends the paused mode. STATUS.R_PAUSED reads 1 from the cycle after
+the overflow cycle to the cycle that ends the paused mode. R_OVERFLOW fires only in the
+cycle that starts the paused mode.
 
 Time-outs
 =========
@@ -454,7 +521,7 @@ Reporting
 
 In each capture cycle *c* the *enabled errors* are the rule vector AND RULE_EN, all zero
 when CTRL.ENABLE is 0. CTRL.ENABLE and RULE_EN gate reporting only: the trackers, wait
-counts and statistics run whatever their values.
+counts, quiet counts and statistics run whatever their values.
 
 * ``error_pulse`` is 1 in *c* + 1 when *c* has an enabled error.
 * Each enabled error sets its STICKY bit and adds 1 to its RULE_COUNT (32 bits,
@@ -492,7 +559,8 @@ The B and R candidates are searched with the captured BID and RID whether or not
 channel fires, so a B or R handshake rule also names the transaction it waits for. The ID
 and address fields come from the capture registers in every cycle, valid or not;
 the tracker-derived fields (W's ID and ADDR, B's and R's ADDR, the beats) are 0 in a
-port-reset cycle and while their direction is paused. A W beat that is W_NO_BURST has
+port-reset cycle, while their direction is paused and while it is in the sync wait. A W
+beat that is W_NO_BURST has
 the W info of a new write: ID, ADDR and BEAT 0. W_OVERFLOW takes the AW info when the
 cycle's AW beat needs the new write, else the W info.
 
@@ -510,7 +578,7 @@ Per direction, from the tracker in tracked mode:
 
 All saturate at their maximum. CTRL.CLEAR_STATS clears them; a completion in the cycle
 of the clear counts after it, and HIGH_WATER becomes the tracked count at the end of that
-cycle. Completions in the paused mode are not counted.
+cycle. Completions in the paused mode or the sync wait are not counted.
 
 Register map
 ============
@@ -529,7 +597,8 @@ offset       name            access  reset       fields
                                                  [2] CLEAR_COUNTERS (W1P); [3] CLEAR_STATS (W1P)
 0x014        STATUS          RO      --          [0] W_PAUSED; [1] R_PAUSED; [2] CAPTURE_VALID;
                                                  [3] PORT_RESET (this cycle is a port-reset
-                                                 cycle); [12:8] W_TRACKED; [20:16] R_TRACKED
+                                                 cycle); [4] W_SYNC_WAIT; [5] R_SYNC_WAIT;
+                                                 [12:8] W_TRACKED; [20:16] R_TRACKED
                                                  (tracked counts at the start of the cycle)
 0x018        READY_TIMEOUT   CFG     0           [15:0]
 0x01C        RESP_TIMEOUT    CFG     0           [15:0]
@@ -594,8 +663,8 @@ registered pins; all outputs are for the current capture cycle unless marked *re
 
 ``apron_axi_check_capture`` (ADDR_W, DATA_W, ID_W): one register stage on every observed
 pin and ``port_aresetn`` (``cap_`` plus the pin name without ``axi_``, and
-``cap_aresetn``); every VALID, READY and ``cap_aresetn`` reset to 0, payloads are not
-reset.
+``cap_aresetn``); every VALID and READY resets to 0 and ``cap_aresetn`` to 1, payloads
+are not reset.
 
 ``apron_axi_check_hs`` (PAYLOAD_W): ``cap_aresetn``, ``cap_valid``, ``cap_ready``,
 ``cap_payload``, ``ready_timeout[15:0]`` in; ``fire``, ``rule_reset_valid``,
@@ -614,21 +683,22 @@ registers and fires, ``aw_lane_ok``, ``resp_timeout`` in; ``rule_last_lead``,
 ``rule_no_burst``, ``rule_last``, ``rule_strb``, ``rule_b_no_write``, ``rule_b_exokay``,
 ``rule_overflow``, ``overflow_on_aw``, ``rule_timeout``; the W info (``w_info_id``,
 ``w_info_addr``, ``w_info_beat``), the B info address, the time-out entry's ID and
-address; ``complete`` and ``complete_latency[15:0]``; ``paused`` (*reg*) and
-``tracked_count`` (*reg*) out.
+address; ``complete`` and ``complete_latency[15:0]``; ``paused`` (*reg*),
+``sync_wait`` (*reg*) and ``tracked_count`` (*reg*) out.
 
 ``apron_axi_check_rtrack`` (ADDR_W, ID_W, MAX_READS): the AR and R capture registers and
 fires, ``resp_timeout`` in; ``rule_no_read``, ``rule_last``, ``rule_exokay``,
 ``rule_overflow``, ``rule_timeout``; the R info (``r_info_addr``, ``r_info_beat``), the
-time-out entry's ID and address; ``complete``, ``complete_latency``; ``paused`` and
-``tracked_count`` (*reg*) out.
+time-out entry's ID and address; ``complete``, ``complete_latency``; ``paused``,
+``sync_wait`` and ``tracked_count`` (*reg*) out.
 
 ``apron_axi_check_stats``: ``clear``, ``complete``, ``complete_latency``,
 ``tracked_next`` (the tracked count at the end of the cycle) in; ``completed[31:0]``,
 ``lat_sum[63:0]``, ``lat_max[15:0]``, ``high_water[4:0]`` (*reg*) out.
 
 ``apron_axi_check_regs`` (ADDR_W, DATA_W, ID_W, MAX_WRITES, MAX_READS): the register map
-behind ``apron_axil_slave``'s one-cycle register bus; the rule vector and every info in;
+behind ``apron_axil_slave``'s one-cycle register bus; the rule vector, every info and each
+direction's ``paused``, ``sync_wait`` and tracked count in;
 ``ready_timeout``, ``resp_timeout``, the statistics clears in; ``error_pulse``,
 ``trigger``, ``irq`` out.
 
@@ -656,4 +726,5 @@ Verification
   long legal runs; one injected fault per rule, each flagged with its rule within two
   cycles of the pins.
 * Bound checkers on the handshake units and the trackers' invariants (the prefixes, the
-  counts, the paused mode's empty list).
+  counts, the paused mode's and the sync wait's empty list, the way out of the sync
+  wait).

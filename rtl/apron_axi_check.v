@@ -413,6 +413,7 @@ module apron_axi_check #(
   wire               w_complete;
   wire [  AGE_W-1:0] w_complete_latency;
   wire               w_paused;
+  wire               w_sync_wait;
   wire [TRACK_W-1:0] w_tracked;
   wire [TRACK_W-1:0] w_tracked_next;
 
@@ -425,6 +426,9 @@ module apron_axi_check #(
       .clk             (clk),
       .rst_n           (rst_n),
       .cap_aresetn     (cap_aresetn),
+      .cap_awvalid     (cap_awvalid),
+      .cap_wvalid      (cap_wvalid),
+      .cap_bvalid      (cap_bvalid),
       .aw_fire         (aw_fire),
       .cap_awid        (cap_awid),
       .cap_awaddr      (cap_awaddr),
@@ -458,6 +462,7 @@ module apron_axi_check #(
       .complete        (w_complete),
       .complete_latency(w_complete_latency),
       .paused          (w_paused),
+      .sync_wait       (w_sync_wait),
       .tracked_count   (w_tracked),
       .tracked_next    (w_tracked_next)
   );
@@ -475,6 +480,7 @@ module apron_axi_check #(
   wire               r_complete;
   wire [  AGE_W-1:0] r_complete_latency;
   wire               r_paused;
+  wire               r_sync_wait;
   wire [TRACK_W-1:0] r_tracked;
   wire [TRACK_W-1:0] r_tracked_next;
 
@@ -486,6 +492,8 @@ module apron_axi_check #(
       .clk             (clk),
       .rst_n           (rst_n),
       .cap_aresetn     (cap_aresetn),
+      .cap_arvalid     (cap_arvalid),
+      .cap_rvalid      (cap_rvalid),
       .ar_fire         (ar_fire),
       .cap_arid        (cap_arid),
       .cap_araddr      (cap_araddr),
@@ -508,6 +516,7 @@ module apron_axi_check #(
       .complete        (r_complete),
       .complete_latency(r_complete_latency),
       .paused          (r_paused),
+      .sync_wait       (r_sync_wait),
       .tracked_count   (r_tracked),
       .tracked_next    (r_tracked_next)
   );
@@ -663,6 +672,8 @@ module apron_axi_check #(
       .rto_addr      (rto_addr),
       .w_paused      (w_paused),
       .r_paused      (r_paused),
+      .w_sync_wait   (w_sync_wait),
+      .r_sync_wait   (r_sync_wait),
       .w_tracked     (w_tracked),
       .r_tracked     (r_tracked),
       .w_completed   (w_completed),

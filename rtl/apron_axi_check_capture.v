@@ -90,8 +90,9 @@ module apron_axi_check_capture #(
     output wire cap_rready
 );
 
-  // Handshake bits and the port's reset: reset, so the first cycle after reset is a
-  // port-reset cycle with no beat.
+  // Handshake bits and the port's reset: reset to an idle port out of reset, so the first
+  // cycle after reset has no beat and is not a port-reset cycle (a checker reset alone must
+  // not look like a reset of the port; the trackers' sync wait covers what was in flight).
   reg aresetn_reg;
   reg awvalid_reg;
   reg awready_reg;
@@ -137,7 +138,7 @@ module apron_axi_check_capture #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      aresetn_reg <= 1'b0;
+      aresetn_reg <= 1'b1;
       awvalid_reg <= 1'b0;
       awready_reg <= 1'b0;
       wvalid_reg  <= 1'b0;

@@ -17,9 +17,12 @@
 `define APRON_AXC_COUNT_W           32
 `define APRON_AXC_TRACK_W           5
 `define APRON_AXC_PEND_W            8
+`define APRON_AXC_QUIET_W           16
 `define APRON_AXC_LANE_ADDR_W       8
 `define APRON_AXC_BEAT_MAX          9'd511
 `define APRON_AXC_AGE_MAX           16'hFFFF
+// Quiet run of the sync wait with the response time-outs off (RESP_TIMEOUT 0)
+`define APRON_AXC_QUIET_DEFAULT     16'd256
 
 // Channels (capture CHANNEL field and the index x of the per-channel rules)
 `define APRON_AXC_CH_AW             3'd0
@@ -126,6 +129,8 @@
 `define APRON_AXC_STATUS_R_PAUSED   1
 `define APRON_AXC_STATUS_CAP_VALID  2
 `define APRON_AXC_STATUS_PORT_RESET 3
+`define APRON_AXC_STATUS_W_SYNC     4
+`define APRON_AXC_STATUS_R_SYNC     5
 `define APRON_AXC_STATUS_W_TRK_LSB  8
 `define APRON_AXC_STATUS_R_TRK_LSB  16
 `define APRON_AXC_IRQ_ERROR         0

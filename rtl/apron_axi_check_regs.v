@@ -49,6 +49,8 @@ module apron_axi_check_regs #(
     input  wire [              ADDR_W-1:0] rto_addr,
     input  wire                            w_paused,
     input  wire                            r_paused,
+    input  wire                            w_sync_wait,
+    input  wire                            r_sync_wait,
     input  wire [  `APRON_AXC_TRACK_W-1:0] w_tracked,
     input  wire [  `APRON_AXC_TRACK_W-1:0] r_tracked,
     input  wire [                    31:0] w_completed,
@@ -458,6 +460,8 @@ module apron_axi_check_regs #(
     status_word[`APRON_AXC_STATUS_R_PAUSED] = r_paused;
     status_word[`APRON_AXC_STATUS_CAP_VALID] = cap_valid_reg;
     status_word[`APRON_AXC_STATUS_PORT_RESET] = !cap_aresetn;
+    status_word[`APRON_AXC_STATUS_W_SYNC] = w_sync_wait;
+    status_word[`APRON_AXC_STATUS_R_SYNC] = r_sync_wait;
     status_word[`APRON_AXC_STATUS_W_TRK_LSB+:CW] = w_tracked;
     status_word[`APRON_AXC_STATUS_R_TRK_LSB+:CW] = r_tracked;
 

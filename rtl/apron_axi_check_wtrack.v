@@ -1,6 +1,6 @@
 // apron_axi_check write tracker: writes in transaction order, AW and W matched in order with
 // data allowed to lead, WLAST and WSTRB judged per beat, B matched by ID, the capacity's paused
-// mode, ages and response time-outs (doc/axi_check.rst, "Write tracker").
+// mode, the sync wait, ages and response time-outs (doc/axi_check.rst, "Write tracker").
 `include "apron_axi_check_defs.vh"
 
 module apron_axi_check_wtrack #(
@@ -12,6 +12,9 @@ module apron_axi_check_wtrack #(
     input  wire                            clk,
     input  wire                            rst_n,
     input  wire                            cap_aresetn,
+    input  wire                            cap_awvalid,
+    input  wire                            cap_wvalid,
+    input  wire                            cap_bvalid,
     input  wire                            aw_fire,
     input  wire [                ID_W-1:0] cap_awid,
     input  wire [              ADDR_W-1:0] cap_awaddr,
@@ -45,6 +48,7 @@ module apron_axi_check_wtrack #(
     output wire                            complete,
     output wire [    `APRON_AXC_AGE_W-1:0] complete_latency,
     output wire                            paused,
+    output wire                            sync_wait,
     output wire [  `APRON_AXC_TRACK_W-1:0] tracked_count,
     output reg  [  `APRON_AXC_TRACK_W-1:0] tracked_next
 );
@@ -56,6 +60,7 @@ module apron_axi_check_wtrack #(
   localparam integer AGE_W = `APRON_AXC_AGE_W;
   localparam integer PEND_W = `APRON_AXC_PEND_W;
   localparam integer LA_W = `APRON_AXC_LANE_ADDR_W;
+  localparam integer QUIET_W = `APRON_AXC_QUIET_W;
   localparam [CW-1:0] COUNT_ZERO = {CW{1'b0}};
   localparam [CW-1:0] COUNT_ONE = {{(CW - 1) {1'b0}}, 1'b1};
   localparam [CW-1:0] COUNT_FULL = N[CW-1:0];
@@ -65,10 +70,12 @@ module apron_axi_check_wtrack #(
   localparam [AGE_W-1:0] AGE_ONE = {{(AGE_W - 1) {1'b0}}, 1'b1};
   localparam [AGE_W-1:0] AGE_MAX = `APRON_AXC_AGE_MAX;
   localparam [PEND_W-1:0] PEND_ZERO = {PEND_W{1'b0}};
-  localparam [PEND_W-1:0] PEND_MAX = {PEND_W{1'b1}};
   localparam [PEND_W:0] DATA_PEND_ZERO = {(PEND_W + 1) {1'b0}};
   localparam [PEND_W+1:0] SUM_ZERO = {(PEND_W + 2) {1'b0}};
   localparam [PEND_W+1:0] SUM_ONE = {{(PEND_W + 1) {1'b0}}, 1'b1};
+  localparam [QUIET_W-1:0] QUIET_ZERO = {QUIET_W{1'b0}};
+  localparam [QUIET_W-1:0] QUIET_ONE = {{(QUIET_W - 1) {1'b0}}, 1'b1};
+  localparam [QUIET_W-1:0] QUIET_DEFAULT = `APRON_AXC_QUIET_DEFAULT;
 
   // One tracked write, packed: the stored AW fields, the beats its data has taken, its age
   // since the AW beat and whether it has timed out.
@@ -85,27 +92,33 @@ module apron_axi_check_wtrack #(
   localparam integer E_W = F_TIMED_OUT + 1;
 
   // ---------------------------------------------------------------- state
-  reg  [ N*E_W-1:0] slot_reg;
-  reg  [ N*E_W-1:0] slot_next;
-  reg  [    CW-1:0] count_reg;
-  reg  [    CW-1:0] count_next;
-  reg  [    CW-1:0] addr_pos_reg;
-  reg  [    CW-1:0] addr_pos_next;
-  reg  [    CW-1:0] data_pos_reg;
-  reg  [    CW-1:0] data_pos_next;
-  reg               paused_reg;
-  reg               paused_next;
-  reg  [PEND_W-1:0] addr_pend_reg;
-  reg  [PEND_W-1:0] addr_pend_next;
+  reg  [  N*E_W-1:0] slot_reg;
+  reg  [  N*E_W-1:0] slot_next;
+  reg  [     CW-1:0] count_reg;
+  reg  [     CW-1:0] count_next;
+  reg  [     CW-1:0] addr_pos_reg;
+  reg  [     CW-1:0] addr_pos_next;
+  reg  [     CW-1:0] data_pos_reg;
+  reg  [     CW-1:0] data_pos_next;
+  reg                paused_reg;
+  reg                paused_next;
+  reg  [ PEND_W-1:0] addr_pend_reg;
+  reg  [ PEND_W-1:0] addr_pend_next;
   // AW beats minus WLAST beats while paused: signed, PEND_W bits and a sign.
-  reg  [  PEND_W:0] data_pend_reg;
-  reg  [  PEND_W:0] data_pend_next;
-  reg               w_open_reg;
-  reg               w_open_next;
+  reg  [   PEND_W:0] data_pend_reg;
+  reg  [   PEND_W:0] data_pend_next;
+  reg                w_open_reg;
+  reg                w_open_next;
+  // Sync wait: the writes in flight are unknown (after rst_n, or after a pending count left
+  // its range), so nothing is tracked until a port reset or a quiet run of AW, W and B.
+  reg                sync_wait_reg;
+  reg                sync_wait_next;
+  reg  [QUIET_W-1:0] quiet_reg;
+  reg  [QUIET_W-1:0] quiet_next;
 
-  wire              tracked;
+  wire               tracked;
 
-  assign tracked = cap_aresetn && !paused_reg;
+  assign tracked = cap_aresetn && !paused_reg && !sync_wait_reg;
 
   // ---------------------------------------------------------------- B search
   // Writes with their address and data are the slots below both positions; the lowest
@@ -366,6 +379,34 @@ module apron_axi_check_wtrack #(
   assign data_pend_sum = {data_pend_reg[PEND_W], data_pend_reg} + (aw_fire ? SUM_ONE : SUM_ZERO)
                        - (w_last_beat ? SUM_ONE : SUM_ZERO);
 
+  // A pending count that would leave its range no longer proves a drain. ADDR_PENDING leaves
+  // 0 .. PEND_MAX by one step; DATA_PENDING leaves -PEND_MAX .. PEND_MAX by one step, to
+  // -(PEND_MAX + 1) or PEND_MAX + 1, with PEND_MAX = 2^PEND_W - 1.
+  wire addr_pend_out;
+  wire data_pend_out;
+  wire pend_out;
+
+  assign addr_pend_out = addr_pend_sum[PEND_W+1] || addr_pend_sum[PEND_W];
+  assign data_pend_out = ((data_pend_sum[PEND_W+1:PEND_W] == 2'b11)
+                          && (data_pend_sum[PEND_W-1:0] == PEND_ZERO))
+                      || (!data_pend_sum[PEND_W+1] && data_pend_sum[PEND_W]);
+  assign pend_out = addr_pend_out || data_pend_out;
+
+  // ---------------------------------------------------------------- quiet run
+  // QUIET is the response time-out, else a fixed run. The count holds the quiet cycles before
+  // this one; the run completes when this cycle brings it to QUIET, or past it after the
+  // time-out was lowered. A run ends at QUIET (at most 2^QUIET_W - 1) at the latest, so the
+  // count stays below its maximum and the increment cannot wrap.
+  wire               w_dir_valid;
+  wire [QUIET_W-1:0] quiet_len;
+  wire [QUIET_W-1:0] quiet_inc;
+  wire               quiet_done;
+
+  assign w_dir_valid = cap_awvalid || cap_wvalid || cap_bvalid;
+  assign quiet_len = (resp_timeout != {`APRON_AXC_TIMEOUT_W{1'b0}}) ? resp_timeout : QUIET_DEFAULT;
+  assign quiet_inc = quiet_reg + QUIET_ONE;
+  assign quiet_done = !w_dir_valid && (quiet_inc >= quiet_len);
+
   always @* begin
     count_next     = count_reg;
     addr_pos_next  = addr_pos_reg;
@@ -374,6 +415,8 @@ module apron_axi_check_wtrack #(
     addr_pend_next = addr_pend_reg;
     data_pend_next = data_pend_reg;
     w_open_next    = w_open_reg;
+    sync_wait_next = sync_wait_reg;
+    quiet_next     = QUIET_ZERO;
     if (!cap_aresetn) begin
       count_next     = COUNT_ZERO;
       addr_pos_next  = COUNT_ZERO;
@@ -382,27 +425,29 @@ module apron_axi_check_wtrack #(
       addr_pend_next = PEND_ZERO;
       data_pend_next = DATA_PEND_ZERO;
       w_open_next    = 1'b0;
+      sync_wait_next = 1'b0;
+    end else if (sync_wait_reg) begin
+      // The list and the pending counts stay empty; only the quiet run counts.
+      if (quiet_done) begin
+        sync_wait_next = 1'b0;
+      end else if (!w_dir_valid) begin
+        quiet_next = quiet_inc;
+      end
     end else if (paused_reg) begin
-      if (addr_pend_sum[PEND_W+1]) begin
-        addr_pend_next = PEND_ZERO;
-      end else if (addr_pend_sum[PEND_W]) begin
-        addr_pend_next = PEND_MAX;
-      end else begin
-        addr_pend_next = addr_pend_sum[PEND_W-1:0];
-      end
-      // The signed range is -PEND_MAX .. PEND_MAX.
-      if ((data_pend_sum[PEND_W+1:PEND_W] == 2'b11) && (data_pend_sum[PEND_W-1:0] == PEND_ZERO)) begin
-        data_pend_next = {1'b1, {(PEND_W - 1) {1'b0}}, 1'b1};
-      end else if (!data_pend_sum[PEND_W+1] && data_pend_sum[PEND_W]) begin
-        data_pend_next = {1'b0, PEND_MAX};
-      end else begin
-        data_pend_next = data_pend_sum[PEND_W:0];
-      end
+      addr_pend_next = addr_pend_sum[PEND_W-1:0];
+      data_pend_next = data_pend_sum[PEND_W:0];
       if (w_fire) begin
         w_open_next = !cap_wlast;
       end
-      // Drained: every write in flight has its address, its last data beat and its B.
-      if ((addr_pend_next == PEND_ZERO) && (data_pend_next == DATA_PEND_ZERO) && !w_open_next) begin
+      if (pend_out) begin
+        paused_next    = 1'b0;
+        sync_wait_next = 1'b1;
+        addr_pend_next = PEND_ZERO;
+        data_pend_next = DATA_PEND_ZERO;
+        w_open_next    = 1'b0;
+      end else if ((addr_pend_next == PEND_ZERO) && (data_pend_next == DATA_PEND_ZERO)
+                   && !w_open_next) begin
+        // Drained: every write in flight has its address, its last data beat and its B.
         paused_next = 1'b0;
       end
     end else if (rule_overflow) begin
@@ -423,6 +468,7 @@ module apron_axi_check_wtrack #(
   end
 
   assign paused        = paused_reg;
+  assign sync_wait     = sync_wait_reg;
   assign tracked_count = count_reg;
 
   // ---------------------------------------------------------------- registers
@@ -435,6 +481,8 @@ module apron_axi_check_wtrack #(
       addr_pend_reg <= PEND_ZERO;
       data_pend_reg <= DATA_PEND_ZERO;
       w_open_reg    <= 1'b0;
+      sync_wait_reg <= 1'b1;
+      quiet_reg     <= QUIET_ZERO;
     end else begin
       count_reg     <= count_next;
       addr_pos_reg  <= addr_pos_next;
@@ -443,6 +491,8 @@ module apron_axi_check_wtrack #(
       addr_pend_reg <= addr_pend_next;
       data_pend_reg <= data_pend_next;
       w_open_reg    <= w_open_next;
+      sync_wait_reg <= sync_wait_next;
+      quiet_reg     <= quiet_next;
     end
   end
 

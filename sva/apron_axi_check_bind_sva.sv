@@ -5,9 +5,12 @@ bind apron_axi_check apron_axi_check_sva u_axi_check_sva (.*);
 bind apron_axi_check_hs apron_axi_check_hs_sva #(.PAYLOAD_W(PAYLOAD_W)) u_axi_check_hs_sva (.*);
 
 bind apron_axi_check_wtrack apron_axi_check_wtrack_sva #(
+    .ADDR_W    (ADDR_W),
+    .ID_W      (ID_W),
     .MAX_WRITES(MAX_WRITES)
 ) u_axi_check_wtrack_sva (.*);
 
 bind apron_axi_check_rtrack apron_axi_check_rtrack_sva #(
+    .ADDR_W   (ADDR_W),
     .MAX_READS(MAX_READS)
 ) u_axi_check_rtrack_sva (.*);
