@@ -254,7 +254,13 @@ AXI4 data-port protocol checker
                       drains), corrupted pins, time-outs, configuration changes, resets
   ``limits``          the counts' ends on a quiet port: beat counts past 511, ages and wait
                       counts past 65,535 (time-outs of 65,535 fire once), the paused counts
-                      held at 0, 255 and -255, each followed by the drain it allows
+                      at 0, 255 and -255 (still paused) and one past them (the sync wait)
+  ``sync_reset*``     a reset of the checker alone amid legal traffic: no error, the sync
+                      wait ended by a quiet run (256 cycles, or RESP_TIMEOUT), then tracked
+  ``paused_counts``   300 reads, then 300 writes, in flight: one capacity error each and
+                      nothing else; the sync wait ended by a quiet run
+  ``legal_alone_``    legal traffic with checker resets that leave the port running
+  ``resets``
   ==================  ====================================================================
 
   The reference predicts ``error_pulse``, ``trigger`` and ``irq`` in every cycle and every
@@ -286,7 +292,13 @@ rule names in lower case, e.g.         and tracker rule, the overflows and the  
 ``c_w_paused``, ``c_r_paused``         a direction enters the paused mode          ``stress``,
                                        (overflow)                                  ``faults``
 ``c_w_drain``, ``c_r_drain``           a paused direction drains (not by a port    ``stress``,
-                                       reset)                                      ``limits``
+                                       reset, not to the sync wait)                ``limits``
+``c_w_pending_range``,                 a paused direction enters the sync wait (a  ``limits``,
+``c_r_pending_range``                  pending count leaves its range)             ``paused_counts``
+``c_w_sync_quiet``,                    the sync wait ends by a quiet run           ``sync_reset*``,
+``c_r_sync_quiet``                                                                 ``paused_counts``
+``c_w_sync_port_reset``,               the sync wait ends by a port-reset cycle    ``legal_resets``,
+``c_r_sync_port_reset``                                                            ``limits``
 ``c_port_reset_in_operation``          a port-reset cycle with writes or reads     ``legal_resets``,
                                        tracked                                     ``stress``
 ``c_checker_reset_in_operation``       ``rst_n`` low with writes or reads tracked  ``legal_resets``,

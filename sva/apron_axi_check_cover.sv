@@ -1,8 +1,8 @@
 // Test-plan cover points of apron_axi_check (doc/testplan.rst), bound to it: every rule of
 // the rule vector, the shapes of the observed traffic (burst types, narrow, unaligned,
-// exclusive, data before address, interleaved reads), the paused modes and their drains, resets
-// in operation, bus errors by case and clears in the cycle of an event. `make coverage` requires
-// each by name.
+// exclusive, data before address, interleaved reads), the paused modes and their drains, the
+// sync wait's entries and exits, resets in operation, bus errors by case and clears in the cycle
+// of an event. `make coverage` requires each by name.
 `include "apron_defs.vh"
 
 module apron_axi_check_cover #(
@@ -39,6 +39,8 @@ module apron_axi_check_cover #(
     input wire [             48:0] rules,
     input wire                     w_paused,
     input wire                     r_paused,
+    input wire                     w_sync_wait,
+    input wire                     r_sync_wait,
     input wire [              4:0] w_tracked,
     input wire [              4:0] r_tracked,
     // the register bus behind the AXI4-Lite slave
@@ -55,8 +57,8 @@ module apron_axi_check_cover #(
 
   localparam integer FULL_SIZE = (DATA_W == 32) ? 2 : (DATA_W == 64) ? 3 : 4;
 
-  // The pins as the capture cycle judges them (one register stage, VALIDs and ARESETn reset to
-  // 0), and whether the cycle before was a port-reset cycle.
+  // The pins as the capture cycle judges them (one register stage, VALIDs reset to 0 and ARESETn
+  // to 1), and whether the cycle before was a port-reset cycle.
   logic              c_aresetn;
   logic              c_aresetn_before;
   logic              c_aw_beat;
@@ -78,8 +80,8 @@ module apron_axi_check_cover #(
   logic              c_rlast;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      c_aresetn <= 1'b0;
-      c_aresetn_before <= 1'b0;
+      c_aresetn <= 1'b1;
+      c_aresetn_before <= 1'b1;
       c_aw_beat <= 1'b0;
       c_w_beat <= 1'b0;
       c_b_beat <= 1'b0;
@@ -296,9 +298,35 @@ module apron_axi_check_cover #(
   c_r_paused :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(r_paused));
   c_w_drain :
-  cover property (@(posedge clk) disable iff (!rst_n) $fell(w_paused) && c_aresetn_before);
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(
+      w_paused
+  ) && c_aresetn_before && !w_sync_wait);
   c_r_drain :
-  cover property (@(posedge clk) disable iff (!rst_n) $fell(r_paused) && c_aresetn_before);
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(
+      r_paused
+  ) && c_aresetn_before && !r_sync_wait);
+  // The sync wait: entered from the paused mode by a pending count leaving its range, and left
+  // by a quiet run or by a port-reset cycle.
+  c_w_pending_range :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
+      w_paused
+  ) && w_sync_wait);
+  c_r_pending_range :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
+      r_paused
+  ) && r_sync_wait);
+  c_w_sync_quiet :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(w_sync_wait) && c_aresetn_before);
+  c_r_sync_quiet :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(r_sync_wait) && c_aresetn_before);
+  c_w_sync_port_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(w_sync_wait) && !c_aresetn_before);
+  c_r_sync_port_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(r_sync_wait) && !c_aresetn_before);
   c_port_reset_in_operation :
   cover property (@(posedge clk) disable iff (!rst_n)
       !c_aresetn && c_aresetn_before && (w_tracked != 5'd0 || r_tracked != 5'd0));

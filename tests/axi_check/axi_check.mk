@@ -15,9 +15,10 @@ AXI_CHECK_TB_SV   := $(AXI_CHECK_DIR)/axi_rules_pkg.sv $(AXI_CHECK_DIR)/axi_traf
 AXI_CHECK_VFLAGS  := --build-jobs 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
 # Parameter sets: ADDR_W 32 and 64, DATA_W 32, 64 and 128, ID_W 1, 4 and 8, MAX_WRITES and
-# MAX_READS 1 and 16 (and unequal).
-AXI_CHECK_CONFIGS := a32_d32_i1_m1 a64_d128_i8_m16 a64_d64_i4_w1r16
+# MAX_READS 1 and 16 (and unequal); and the default parameters, for the synchronisation tests.
+AXI_CHECK_CONFIGS := a32_d32_i1_m1 a64_d128_i8_m16 a64_d64_i4_w1r16 a32_d64_i4_m4
 AXI_CHECK_PARAMS_a32_d32_i1_m1    := -GADDR_W=32 -GDATA_W=32 -GID_W=1 -GMAX_WRITES=1 -GMAX_READS=1
+AXI_CHECK_PARAMS_a32_d64_i4_m4    := -GADDR_W=32 -GDATA_W=64 -GID_W=4 -GMAX_WRITES=4 -GMAX_READS=4
 AXI_CHECK_PARAMS_a64_d128_i8_m16  := -GADDR_W=64 -GDATA_W=128 -GID_W=8 -GMAX_WRITES=16 -GMAX_READS=16
 AXI_CHECK_PARAMS_a64_d64_i4_w1r16 := -GADDR_W=64 -GDATA_W=64 -GID_W=4 -GMAX_WRITES=1 -GMAX_READS=16
 
@@ -78,6 +79,24 @@ $(eval $(call axi_check_test,a32_d32_i1_m1,long,+test=legal +seed=17 +txns=40000
 $(eval $(call axi_check_test,a64_d128_i8_m16,long,+test=legal +seed=27 +txns=400000 +reset_rate=1,AXI_CHECK_LONG_RESULTS))
 $(eval $(call axi_check_test,a32_d32_i1_m1,stress_long,+test=stress +seed=18 +txns=400000 +reset_rate=3 +corrupt_rate=3,AXI_CHECK_LONG_RESULTS))
 $(eval $(call axi_check_test,a64_d128_i8_m16,stress_long,+test=stress +seed=28 +txns=400000 +reset_rate=3 +corrupt_rate=3,AXI_CHECK_LONG_RESULTS))
+
+# ---- per parameter set: synchronisation. The checker's reset alone amid legal traffic with
+# writes and reads in flight (rst_n low 1, 2 and 3 cycles; with RESP_TIMEOUT 0 and set, which
+# sets the quiet run), then the quiet run's exact length; more transactions in flight than a
+# pending count holds; legal random traffic with checker resets alone and with the port.
+# $(call axi_check_sync_tests,config,seed digit,legal transactions,list)
+define axi_check_sync_tests
+$(eval $(call axi_check_test,$(1),sync_reset1,+test=sync_reset +seed=$(2)8 +rst_cycles=1,$(4)))
+$(eval $(call axi_check_test,$(1),sync_reset2,+test=sync_reset +seed=$(2)9 +rst_cycles=2,$(4)))
+$(eval $(call axi_check_test,$(1),sync_reset3,+test=sync_reset +seed=$(2)10 +rst_cycles=3 +pre_cycles=1500 +post_cycles=4000,$(4)))
+$(eval $(call axi_check_test,$(1),sync_reset_timeout,+test=sync_reset +seed=$(2)11 +rst_cycles=2 +resp_timeout=20000,$(4)))
+$(eval $(call axi_check_test,$(1),paused_counts,+test=paused_counts +seed=$(2)12,$(4)))
+$(eval $(call axi_check_test,$(1),legal_alone_resets,+test=legal +seed=$(2)13 +txns=$(3) +reset_rate=4 +alone_rate=50,$(4)))
+endef
+$(eval $(call axi_check_sync_tests,a32_d64_i4_m4,4,25000,TEST_RESULTS))
+$(eval $(call axi_check_sync_tests,a32_d32_i1_m1,1,25000,TEST_RESULTS))
+$(eval $(call axi_check_sync_tests,a64_d128_i8_m16,2,25000,TEST_RESULTS))
+$(eval $(call axi_check_sync_tests,a64_d64_i4_w1r16,3,100000,AXI_CHECK_LONG_RESULTS))
 
 # The figures, from the logs of the runs: legal transactions checked with no false error, and
 # every rule's injected fault, flagged with its rule, and how many cycles after the pins.

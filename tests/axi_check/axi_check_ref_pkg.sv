@@ -1,6 +1,7 @@
 // Reference model of apron_axi_check written from its specification (doc/axi_check.rst): the
-// capture stage, the handshake and address rules, both trackers with their paused modes, the
-// time-outs, the statistics, the first-error capture and the register map, one cycle at a time.
+// capture stage, the handshake and address rules, both trackers with their paused modes and sync
+// waits, the time-outs, the statistics, the first-error capture and the register map, one cycle
+// at a time.
 package axi_check_ref_pkg;
   import axi_rules_pkg::*;
   import axi_traffic_pkg::*;
@@ -262,10 +263,14 @@ package axi_check_ref_pkg;
   typedef struct {
     rules_t rules;
     rules_t enabled;
-    bit     captured;
-    bit     port_reset;
-    bit     w_complete,     r_complete;
-    bit     w_paused_start, r_paused_start, w_drain, r_drain;
+    bit captured;
+    bit port_reset;
+    bit w_complete, r_complete;
+    bit w_paused_start, r_paused_start, w_drain, r_drain;
+    bit w_sync_wait, r_sync_wait;  // the direction was in the sync wait in the cycle
+    bit w_sync_end, r_sync_end;  // it synchronised at the end of the cycle
+    bit w_sync_quiet, r_sync_quiet;  // by a completed quiet run
+    bit w_pending_out, r_pending_out;  // a pending count left its range: to the sync wait
   } cycle_report_t;
 
   class axi_check_ref_c;
@@ -283,6 +288,9 @@ package axi_check_ref_pkg;
     bit w_paused, r_paused;
     int addr_pending, data_pending, read_pending;
     bit w_open;
+    // the sync wait: the checker may not have seen the transactions in flight
+    bit w_sync, r_sync;
+    int w_quiet, r_quiet;
 
     // registers
     longint time_now;
@@ -320,9 +328,12 @@ package axi_check_ref_pkg;
     endfunction
 
     function void reset();
+      // the captured port_aresetn resets to 1: the first cycle after rst_n is an ordinary one
       cap = '{default: 0};
+      cap.port_aresetn = 1'b1;
       prev = '{default: 0};
-      prev_prt = 1'b1;
+      prev.port_aresetn = 1'b1;
+      prev_prt = 1'b0;
       foreach (wait_count[k]) wait_count[k] = 0;
       wl.delete();
       rl.delete();
@@ -332,6 +343,10 @@ package axi_check_ref_pkg;
       data_pending = 0;
       read_pending = 0;
       w_open = 0;
+      w_sync = 1;
+      r_sync = 1;
+      w_quiet = 0;
+      r_quiet = 0;
       time_now = 0;
       enable = 1;
       ready_timeout = 0;
@@ -383,8 +398,10 @@ package axi_check_ref_pkg;
       v[1] = r_paused;
       v[2] = cap_valid;
       v[3] = !cap.port_aresetn;
-      v[12:8] = 5'(w_paused ? 0 : wl.size());
-      v[20:16] = 5'(r_paused ? 0 : rl.size());
+      v[4] = w_sync;
+      v[5] = r_sync;
+      v[12:8] = 5'(w_tracked());
+      v[20:16] = 5'(r_tracked());
       return v;
     endfunction
 
@@ -500,6 +517,9 @@ package axi_check_ref_pkg;
       bit r_overflow;
       bit r_new;
       int tracked_next_w, tracked_next_r;
+      // the sync wait's quiet counts of the cycle
+      int w_quiet_next, r_quiet_next;
+      bit w_quiet_done, r_quiet_done;
       bit clear_cap_now, clear_cnt_now, clear_stats_now;
       bit [31:0] wdata32;
       bit [ 3:0] wstrb;
@@ -615,7 +635,7 @@ package axi_check_ref_pkg;
         w_beat_taken = 0;
         aw_to_entry = 0;
         w_drop = 0;
-        if (!prt && !w_paused) begin
+        if (!prt && !w_paused && !w_sync) begin
           bit aw_needs_new = fire[ChAw] && pa == tracked_w;
           int b_cand = -1;
           // info of B and W (searched whether or not the channel fires)
@@ -708,7 +728,7 @@ package axi_check_ref_pkg;
         r_lat = 0;
         r_overflow = 0;
         r_new = 0;
-        if (!prt && !r_paused) begin
+        if (!prt && !r_paused && !r_sync) begin
           int r_cand = -1;
           foreach (rl[k]) if (r_cand < 0 && rl[k].id == id_mask(cap.rid)) r_cand = k;
           if (r_cand >= 0) begin
@@ -748,6 +768,16 @@ package axi_check_ref_pkg;
           end
         end
       end
+
+      // ---- quiet runs of the sync wait, with the RESP_TIMEOUT in force in this cycle
+      w_quiet_next = (cap.awvalid || cap.wvalid || cap.bvalid) ? 0 : w_quiet + 1;
+      r_quiet_next = (cap.arvalid || cap.rvalid) ? 0 : r_quiet + 1;
+      if (w_quiet_next > 16'hFFFF) w_quiet_next = 16'hFFFF;
+      if (r_quiet_next > 16'hFFFF) r_quiet_next = 16'hFFFF;
+      w_quiet_done = !prt && w_sync && w_quiet_next >= quiet_len();
+      r_quiet_done = !prt && r_sync && r_quiet_next >= quiet_len();
+      rep.w_sync_wait = w_sync;
+      rep.r_sync_wait = r_sync;
 
       // ---- reporting
       enabled = enable ? (rules & rule_en) : '0;
@@ -818,24 +848,52 @@ package axi_check_ref_pkg;
 
       // ---- tracker state at the end of the cycle
       if (prt) begin
+        // a port reset synchronises both directions exactly
         wl.delete();
         rl.delete();
         w_paused = 0;
         r_paused = 0;
+        rep.w_sync_end = w_sync;
+        rep.r_sync_end = r_sync;
+        w_sync = 0;
+        r_sync = 0;
+        w_quiet = 0;
+        r_quiet = 0;
         foreach (wait_count[k]) wait_count[k] = 0;
       end else begin
         foreach (wait_count[k]) wait_count[k] = new_wait[k];
         // writes
-        if (w_paused) begin
+        if (w_sync) begin
+          w_quiet = w_quiet_next;
+          if (w_quiet_done) begin
+            w_sync  = 0;
+            w_quiet = 0;
+            wl.delete();
+            rep.w_sync_end   = 1;
+            rep.w_sync_quiet = 1;
+          end
+        end else if (w_paused) begin
           int ap = addr_pending + int'(fire[ChAw]) - int'(fire[ChB]);
           int dp = data_pending + int'(fire[ChAw]) - int'(fire[ChW] && cap.wlast);
-          addr_pending = ap < 0 ? 0 : ap > 255 ? 255 : ap;
-          data_pending = dp < -255 ? -255 : dp > 255 ? 255 : dp;
-          if (fire[ChW]) w_open = !cap.wlast;
-          if (addr_pending == 0 && data_pending == 0 && !w_open) begin
+          if (ap < 0 || ap > 255 || dp < -255 || dp > 255) begin
+            // a count out of its range proves no drain: the direction waits for a quiet run
             w_paused = 0;
+            w_sync = 1;
+            w_quiet = 0;
+            addr_pending = 0;
+            data_pending = 0;
+            w_open = 0;
             wl.delete();
-            rep.w_drain = 1;
+            rep.w_pending_out = 1;
+          end else begin
+            addr_pending = ap;
+            data_pending = dp;
+            if (fire[ChW]) w_open = !cap.wlast;
+            if (addr_pending == 0 && data_pending == 0 && !w_open) begin
+              w_paused = 0;
+              wl.delete();
+              rep.w_drain = 1;
+            end
           end
         end else begin
           // ages of timed-out writes
@@ -868,7 +926,7 @@ package axi_check_ref_pkg;
               if (cap.wlast) dp--;
               else open = 1;
             end
-            addr_pending = ap > 255 ? 255 : ap;
+            addr_pending = ap;
             data_pending = dp;
             w_open = open;
             w_paused = 1;
@@ -889,13 +947,31 @@ package axi_check_ref_pkg;
           end
         end
         // reads
-        if (r_paused) begin
-          int rp = read_pending + int'(fire[ChAr]) - int'(fire[ChR] && cap.rlast);
-          read_pending = rp < 0 ? 0 : rp > 255 ? 255 : rp;
-          if (read_pending == 0) begin
-            r_paused = 0;
+        if (r_sync) begin
+          r_quiet = r_quiet_next;
+          if (r_quiet_done) begin
+            r_sync  = 0;
+            r_quiet = 0;
             rl.delete();
-            rep.r_drain = 1;
+            rep.r_sync_end   = 1;
+            rep.r_sync_quiet = 1;
+          end
+        end else if (r_paused) begin
+          int rp = read_pending + int'(fire[ChAr]) - int'(fire[ChR] && cap.rlast);
+          if (rp < 0 || rp > 255) begin
+            r_paused = 0;
+            r_sync = 1;
+            r_quiet = 0;
+            read_pending = 0;
+            rl.delete();
+            rep.r_pending_out = 1;
+          end else begin
+            read_pending = rp;
+            if (read_pending == 0) begin
+              r_paused = 0;
+              rl.delete();
+              rep.r_drain = 1;
+            end
           end
         end else begin
           if (rules[RRRespTimeout])
@@ -928,8 +1004,8 @@ package axi_check_ref_pkg;
       end
 
       // ---- statistics (tracked mode only)
-      tracked_next_w = w_paused ? 0 : wl.size();
-      tracked_next_r = r_paused ? 0 : rl.size();
+      tracked_next_w = w_tracked();
+      tracked_next_r = r_tracked();
       rep.w_complete = w_completion;
       rep.r_complete = r_completion;
       update_stats(ws, clear_stats_now, w_completion, w_lat, tracked_next_w);
@@ -952,6 +1028,11 @@ package axi_check_ref_pkg;
         if (16'(lat) > st.lat_max) st.lat_max = 16'(lat);
       end
       if (5'(tracked) > st.high_water) st.high_water = 5'(tracked);
+    endfunction
+
+    // QUIET: the length of a quiet run that ends the sync wait
+    function int quiet_len();
+      return resp_timeout != 0 ? int'(resp_timeout) : 256;
     endfunction
 
     function int lat_of(longint c_start);
@@ -1035,10 +1116,10 @@ package axi_check_ref_pkg;
 
     // for the bench
     function int w_tracked();
-      return w_paused ? 0 : wl.size();
+      return (w_paused || w_sync) ? 0 : wl.size();
     endfunction
     function int r_tracked();
-      return r_paused ? 0 : rl.size();
+      return (r_paused || r_sync) ? 0 : rl.size();
     endfunction
   endclass
 

@@ -14,6 +14,8 @@ module tb_axi_check;
   parameter int MAX_READS = 4;
   localparam int DataBytes = DATA_W / 8;
   localparam int MaxErrors = 20;
+  // STATUS bits of both directions' modes: W_PAUSED, R_PAUSED, W_SYNC_WAIT, R_SYNC_WAIT
+  localparam bit [31:0] ModeBits = 32'h0000_0033;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -189,6 +191,8 @@ module tb_axi_check;
   longint n_checker_resets = 0, n_reg_reads = 0, n_reg_writes = 0;
   longint rule_seen[NumRules];
   longint n_w_paused = 0, n_r_paused = 0, n_w_drain = 0, n_r_drain = 0;
+  longint n_w_sync_quiet = 0, n_r_sync_quiet = 0, n_w_pending_out = 0, n_r_pending_out = 0;
+  int alone_rate = 0;  // percent of the legal runs' checker resets that leave the port running
   // corruption of the pins (fuzz runs): percent per cycle, times ten
   int corrupt_rate = 0;
   int reset_rate = 0;   // resets per 10,000 cycles
@@ -358,7 +362,7 @@ module tb_axi_check;
     checks++;
     if ((ref_only ? ref_model.error_pulse : error_pulse) === 1'b1 && first_pulse < 0)
       first_pulse = cyc;
-    if (error_pulse === 1'b1) n_error_pulses++;
+    if ((ref_only ? ref_model.error_pulse : error_pulse) === 1'b1) n_error_pulses++;
     if (trigger === 1'b1) n_triggers++;
     if (irq === 1'b1) n_irq++;
     // the traffic
@@ -465,6 +469,10 @@ module tb_axi_check;
       if (ref_model.last.r_paused_start) n_r_paused++;
       if (ref_model.last.w_drain) n_w_drain++;
       if (ref_model.last.r_drain) n_r_drain++;
+      if (ref_model.last.w_sync_quiet) n_w_sync_quiet++;
+      if (ref_model.last.r_sync_quiet) n_r_sync_quiet++;
+      if (ref_model.last.w_pending_out) n_w_pending_out++;
+      if (ref_model.last.r_pending_out) n_r_pending_out++;
     end else begin
       // the checker's reset takes its bus slave too
       lite.reset();
@@ -614,7 +622,9 @@ module tb_axi_check;
       if (reset_rate > 0 && rng.below(10000) < reset_rate && port_reset_left == 0) begin
         if (rng.chance(50)) port_reset(1 + int'(rng.below(4)));
         else begin
-          checker_reset(1 + int'(rng.below(3)));
+          // alone, the checker synchronises by a quiet run or the next port reset
+          bit with_port = alone_rate == 0 || !rng.chance(alone_rate);
+          checker_reset(1 + int'(rng.below(3)), with_port);
           configure(ready_to, resp_to, 1'(rng.below(2)));
         end
       end
@@ -1007,7 +1017,7 @@ module tb_axi_check;
   task automatic expect_reg(bit [11:0] addr, bit [31:0] value, string what);
     reg_read(addr, rd_value);
     checks++;
-    if (rd_value !== value && !ref_only)
+    if (rd_value !== value)
       fail($sformatf(
            "%s: read %h returned %h, the document's value is %h", what, addr, rd_value, value));
   endtask
@@ -1271,12 +1281,14 @@ module tb_axi_check;
 
   // ------------------------------------------------------------------ limits
   // The counts' ends on a quiet port: beat counts past 511, ages and wait counts past 65,535
-  // (time-outs of 65,535 fire once), the paused counts held at their range ends.
+  // (time-outs of 65,535 fire once), the paused counts at their range ends and beyond.
   pins_t limit_seq[$];
   int limit_rep[$];
+  int limit_status[$];  // a STATUS read's mode bits from the document, or -1
   function automatic void lpins(pins_t q, int count = 1);
     limit_seq.push_back(q);
     limit_rep.push_back(count);
+    limit_status.push_back(-1);
   endfunction
 
   // MAX_WRITES + 1 AW beats from an empty list: the write direction pauses with
@@ -1292,9 +1304,13 @@ module tb_axi_check;
     lpins(q, MAX_WRITES + 1);
   endfunction
 
-  // A read of STATUS (an entry of no cycles): the paused flags and tracked counts.
-  function automatic void lstatus();
+  // A read of STATUS (an entry of no cycles): the paused flags and tracked counts; with
+  // `modes`, the W_PAUSED, R_PAUSED, W_SYNC_WAIT and R_SYNC_WAIT bits it must show.
+  function automatic void lstatus(int modes = -1);
+    // two quiet cycles first, so that the last beats have been judged when STATUS is read
+    lpins(idle_pins(1'b1), 2);
     lpins(idle_pins(1'b1), 0);
+    limit_status[limit_status.size()-1] = modes;
   endfunction
 
   // A B beat after two quiet cycles: B_NO_WRITE when the write direction is tracked again.
@@ -1363,86 +1379,120 @@ module tb_axi_check;
     q.rlast = 1;
     lpins(q);
     lpins(idle_pins(1'b1), 2);
-    // paused writes, ADDR_PENDING alone held at 0: three B beats for two writes, then their
-    // data drains the direction, and a B beat with no write is judged
+    // the paused counts at their range ends. ADDR_PENDING below 0: M + 2 B beats for M + 1
+    // writes take it out of range, and the direction waits for a quiet run (a B beat then is
+    // not judged)
     lpaused_write();
-    lstatus();
+    lstatus(32'h01);
     q = idle_pins(1'b1);
     q.bvalid = 1;
     q.bready = 1;
-    lpins(q, MAX_WRITES + 2);
-    lstatus();
+    lpins(q, MAX_WRITES + 1);
+    lstatus(32'h01);
+    lpins(q);
+    lstatus(32'h10);
     q = idle_pins(1'b1);
     q.wvalid = 1;
     q.wready = 1;
     q.wlast = 1;
     q.wstrb = 1;
     lpins(q, MAX_WRITES + 1);
-    lstatus();
     lprobe_b();
-    lstatus();
-    // paused writes, DATA_PENDING alone held at -255: 300 data bursts, then 255 cycles of an
-    // AW and a B beat together, then the B beats of the writes still open drain it
+    lstatus(32'h10);
+    // DATA_PENDING at -255 stays paused; one more data burst takes it out of range
     lpaused_write();
     q = idle_pins(1'b1);
     q.wvalid = 1;
     q.wready = 1;
     q.wlast = 1;
     q.wstrb = 1;
-    lpins(q, 300);
+    lpins(q, MAX_WRITES + 1 + 255);
+    lstatus(32'h01);
+    lpins(q);
+    lstatus(32'h10);
+    // ADDR_PENDING and DATA_PENDING at 255 stay paused, and drain from there: 255 B beats and
+    // 255 data bursts; a B beat with no write is judged again
+    lpaused_write();
     q = idle_pins(1'b1);
     q.aw = r;
     q.awvalid = 1;
     q.awready = 1;
+    lpins(q, 255 - (MAX_WRITES + 1));
+    lstatus(32'h01);
+    q = idle_pins(1'b1);
     q.bvalid = 1;
     q.bready = 1;
     lpins(q, 255);
-    q = idle_pins(1'b1);
-    q.bvalid = 1;
-    q.bready = 1;
-    lpins(q, MAX_WRITES + 1);
-    lprobe_b();
-    // the write direction paused; ADDR_PENDING and DATA_PENDING held at 255 (260 AW beats),
-    // DATA_PENDING at -255 (520 one-beat data bursts), ADDR_PENDING at 0 (270 B beats); 255 AW
-    // and 255 B beats then drain it only if every count was held: a B beat with no write is
-    // judged again
-    q = idle_pins(1'b1);
-    q.aw = r;
-    q.awvalid = 1;
-    q.awready = 1;
-    lpins(q, MAX_WRITES + 261);
+    lstatus(32'h01);
     q = idle_pins(1'b1);
     q.wvalid = 1;
     q.wready = 1;
     q.wlast = 1;
     q.wstrb = 1;
-    lpins(q, 520);
-    q = idle_pins(1'b1);
-    q.bvalid = 1;
-    q.bready = 1;
-    lpins(q, 270);
+    lpins(q, 255);
+    lstatus(32'h00);
+    lprobe_b();
+    // ADDR_PENDING alone above 255 (AW beats each with its data burst)
+    lpaused_write();
     q = idle_pins(1'b1);
     q.aw = r;
     q.awvalid = 1;
     q.awready = 1;
-    lpins(q, 255);
+    q.wvalid = 1;
+    q.wready = 1;
+    q.wlast = 1;
+    q.wstrb = 1;
+    lpins(q, 255 - (MAX_WRITES + 1));
+    lstatus(32'h01);
+    lpins(q);
+    lstatus(32'h10);
+    lprobe_b();
+    // DATA_PENDING alone above 255 (AW beats each with a B beat)
+    lpaused_write();
     q = idle_pins(1'b1);
+    q.aw = r;
+    q.awvalid = 1;
+    q.awready = 1;
     q.bvalid = 1;
     q.bready = 1;
-    lpins(q, 256);
+    lpins(q, 255 - (MAX_WRITES + 1));
+    lstatus(32'h01);
+    lpins(q);
+    lstatus(32'h10);
+    // READ_PENDING at 255 stays paused, at 256 it is out of range; its R beats are not judged
+    lpins(idle_pins(1'b0), 2);
     lpins(idle_pins(1'b1), 2);
-    // the read direction paused, READ_PENDING held at 255 (260 AR beats); 255 last R beats
-    // drain it, and an R beat with no read is judged again
     q = idle_pins(1'b1);
     q.ar = r;
     q.arvalid = 1;
     q.arready = 1;
-    lpins(q, MAX_READS + 261);
+    lpins(q, 255);
+    lstatus(32'h02);
+    lpins(q);
+    lstatus(32'h20);
     q = idle_pins(1'b1);
     q.rvalid = 1;
     q.rready = 1;
     q.rlast = 1;
     lpins(q, 256);
+    lstatus(32'h20);
+    // a port reset synchronises both directions; READ_PENDING drains from MAX_READS + 1, and an
+    // R beat with no read is judged again
+    lpins(idle_pins(1'b0), 2);
+    lpins(idle_pins(1'b1), 2);
+    lstatus(32'h00);
+    q = idle_pins(1'b1);
+    q.ar = r;
+    q.arvalid = 1;
+    q.arready = 1;
+    lpins(q, MAX_READS + 1);
+    lstatus(32'h02);
+    q = idle_pins(1'b1);
+    q.rvalid = 1;
+    q.rready = 1;
+    q.rlast = 1;
+    lpins(q, MAX_READS + 2);
+    lstatus(32'h00);
     lpins(idle_pins(1'b1), 4);
   endfunction
 
@@ -1454,12 +1504,16 @@ module tb_axi_check;
     configure(16'hFFFF, 16'hFFFF, 1'b1);
     limit_seq.delete();
     limit_rep.delete();
+    limit_status.delete();
     build_limits();
     foreach (limit_seq[k]) begin
       directed_pins = limit_seq[k];
       if (limit_rep[k] == 0) begin
         reg_read(RegStatus, d);
         $display("tb_axi_check: limits: STATUS %h at cycle %0d", d, cyc);
+        checks++;
+        if (limit_status[k] >= 0 && (d & ModeBits) !== 32'(limit_status[k]))
+          fail($sformatf("limits: STATUS %h, the document's mode bits are %h", d, limit_status[k]));
       end
       tick(limit_rep[k]);
       if (k == 3) begin
@@ -1478,14 +1532,352 @@ module tb_axi_check;
     reg_read(RegStatus, d);
   endtask
 
+  // ------------------------------------------------------------------ synchronisation
+  // Directed pins of one cycle: a B beat and an R beat that no tracked transaction owns,
+  // B_NO_WRITE and R_NO_READ wherever their direction is tracked.
+  function automatic pins_t probe_pins();
+    pins_t q = idle_pins(1'b1);
+    q.bvalid = 1;
+    q.bready = 1;
+    q.bid = 8'(rng.below(1 << ID_W));
+    q.rvalid = 1;
+    q.rready = 1;
+    q.rid = 8'(rng.below(1 << ID_W));
+    q.rlast = 1;
+    q.rresp = RespOkay;
+    return q;
+  endfunction
+
+  // One cycle of directed pins, then idle ones; returns the error pulses the checker gave
+  // for it (its error_pulse comes two cycles after the pins).
+  task automatic directed_beat(pins_t q, output longint pulses);
+    longint pulses_before = n_error_pulses;
+    directed_pins = q;
+    tick();
+    directed_pins = idle_pins(1'b1);
+    tick(2);
+    pulses = n_error_pulses - pulses_before;
+  endtask
+
+  task automatic expect_status(bit [31:0] mask, bit [31:0] value, string what);
+    reg_read(RegStatus, rd_value);
+    checks++;
+    if ((rd_value & mask) !== value)
+      fail($sformatf(
+           "%s: STATUS %h, the document's bits (mask %h) are %h", what, rd_value, mask, value));
+  endtask
+
+  // The rule counters of the document's expectation: `expected` holds the rules that fired,
+  // each once; every other counter reads 0.
+  task automatic expect_rule_counts(rules_t expected, string what);
+    for (int k = 0; k < NumRules; k++) begin
+      reg_read(12'(RegRuleCount + 4 * k), rd_value);
+      checks++;
+      if (rd_value !== (expected[k] ? 32'd1 : 32'd0))
+        fail($sformatf(
+             "%s: RULE_COUNT %0d (%s) reads %0d, expected %0d",
+             what,
+             k,
+             rule_name(
+                 k
+             ),
+             rd_value,
+             expected[k]
+             ));
+    end
+  endtask
+
+  // Probes of a direction in the sync wait at an exact quiet-run length: the checker's reset
+  // alone on an idle port; a probe beat (ignored) restarts both quiet counts; after QUIET - 1
+  // quiet cycles a probe is still ignored and restarts them; after QUIET it is judged.
+  task automatic quiet_run_edges(bit [15:0] resp_to);
+    int quiet = resp_to != 0 ? int'(resp_to) : 256;
+    longint pulses;
+    models_on = 0;
+    directed_pins = idle_pins(1'b1);
+    reg_wait_idle();
+    rst_left = 2;
+    n_checker_resets++;
+    tick(2);
+    configure(16'd0, resp_to, 1'b1);
+    directed_beat(probe_pins(), pulses);
+    checks++;
+    if (pulses != 0) fail("a probe beat in the sync wait after the checker's reset was judged");
+    // the probe's cycle and its two idle cycles are part of the next quiet run
+    reg_read_nb(RegStatus);
+    tick(quiet - 1 - 2);
+    checks++;
+    if ((read_value[next_tag-1] & ModeBits) !== 32'h30)
+      fail(
+          $sformatf(
+          "STATUS %h in the sync wait, expected W_SYNC_WAIT and R_SYNC_WAIT", read_value[next_tag-1]
+          ));
+    directed_beat(probe_pins(), pulses);
+    checks++;
+    if (pulses != 0)
+      fail($sformatf("a probe beat after %0d quiet cycles (QUIET - 1) was judged", quiet - 1));
+    tick(quiet - 2);
+    directed_beat(probe_pins(), pulses);
+    checks++;
+    if (pulses != 1)
+      fail(
+          $sformatf(
+          "a probe beat after %0d quiet cycles (QUIET): %0d error pulses, expected 1", quiet, pulses
+          ));
+    expect_status(ModeBits, 32'h0, "after a quiet run of QUIET cycles");
+    reg_read(RegCapInfo, rd_value);
+    checks++;
+    if ((rd_value[31] !== 1'b1 || rd_value[5:0] !== 6'(RBNoWrite)))
+      fail($sformatf("CAP_INFO %h after the judged probe, expected rule B_NO_WRITE", rd_value));
+    reg_read(RegCapRulesHi, rd_value);
+    checks++;
+    if (rd_value[16:0] !== 17'((1 << (RBNoWrite - 32)) | (1 << (RRNoRead - 32))))
+      fail($sformatf(
+           "CAP_RULES_HI %h after the judged probe, expected B_NO_WRITE and R_NO_READ", rd_value));
+    // RESP_TIMEOUT lowered below the quiet count during a run: the run completes at once
+    reg_wait_idle();
+    rst_left = 2;
+    n_checker_resets++;
+    tick(2);
+    configure(16'd0, 16'd1000, 1'b1);
+    tick(500);
+    expect_status(ModeBits, 32'h30, "500 quiet cycles with RESP_TIMEOUT 1000");
+    configure(16'd0, 16'd100, 1'b1);
+    directed_beat(probe_pins(), pulses);
+    checks++;
+    if (pulses != 1)
+      fail($sformatf(
+           "a probe beat after RESP_TIMEOUT was lowered below the quiet count: %0d error pulses",
+           pulses
+           ));
+    // a port-reset cycle synchronises at once
+    reg_wait_idle();
+    rst_left = 2;
+    n_checker_resets++;
+    tick(2);
+    directed_pins = idle_pins(1'b0);
+    tick(2);
+    directed_pins = idle_pins(1'b1);
+    tick(2);
+    expect_status(ModeBits, 32'h0, "a port reset after the checker's reset");
+    directed_beat(probe_pins(), pulses);
+    checks++;
+    if (pulses != 1)
+      fail($sformatf("a probe beat after a port reset: %0d error pulses, expected 1", pulses));
+  endtask
+
+  // The checker's reset alone amid legal traffic with writes and reads in flight: no error on
+  // the legal traffic; once the port is idle for QUIET cycles neither direction is paused or in
+  // the sync wait, and tracking has resumed (planted beats flagged, a legal write and read
+  // completed and counted).
+  task automatic run_sync_reset(int rst_cycles, bit [15:0] resp_to, int pre_cycles,
+                                int post_cycles);
+    int quiet = resp_to != 0 ? int'(resp_to) : 256;
+    longint limit;
+    longint pulses;
+    bit [31:0] w_done, r_done;
+    bit mid_bursts = 0;
+    pins_t q;
+    configure(16'd0, resp_to, 1'b1);
+    run_traffic_cycles(pre_cycles);
+    checks++;
+    if (n_error_pulses != 0)
+      fail($sformatf("%0d error pulses on tracked legal traffic before the reset", n_error_pulses));
+    // a moment with a write burst and a read burst under way, and no register access
+    reg_wait_idle();
+    limit = cyc + 3000;
+    while (cyc < limit) begin
+      bit w_mid = 0, r_mid = 0;
+      foreach (master.writes[k])
+      if (master.writes[k].w_beats > 0 && !master.writes[k].w_complete()) w_mid = 1;
+      foreach (master.reads[k]) if (master.reads[k].beats > 0) r_mid = 1;
+      if (w_mid && r_mid && master.writes_started() > (MAX_WRITES > 1 ? 1 : 0)) begin
+        mid_bursts = 1;
+        break;
+      end
+      tick();
+    end
+    while (master.writes_started() == 0 || master.reads.size() == 0) tick();
+    $display(
+        "tb_axi_check: checker reset of %0d cycles at cycle %0d with %0d writes and %0d reads in flight%s",
+        rst_cycles, cyc, master.writes_started(), master.reads.size(),
+        mid_bursts ? ", a W burst and an R burst under way" : "");
+    rst_left = rst_cycles;
+    n_checker_resets++;
+    tick(rst_cycles);
+    configure(16'd0, resp_to, 1'b1);
+    run_traffic_cycles(post_cycles);
+    drain();
+    reg_wait_idle();
+    checks++;
+    if (n_error_pulses != 0)
+      fail($sformatf("%0d error pulses on legal traffic across the checker's reset", n_error_pulses
+           ));
+    // the port idle for QUIET cycles and more
+    models_on = 0;
+    directed_pins = idle_pins(1'b1);
+    tick(quiet + 4);
+    expect_status(ModeBits, 32'h0, "the port idle for QUIET cycles after the checker's reset");
+    expect_reg(RegStickyLo, 32'h0, "STICKY_LO after legal traffic across the checker's reset");
+    expect_reg(RegStickyHi, 32'h0, "STICKY_HI after legal traffic across the checker's reset");
+    reg_read(RegCapInfo, rd_value);
+    checks++;
+    if (rd_value[31] !== 1'b0) fail($sformatf("CAP_INFO %h: a capture on legal traffic", rd_value));
+    // tracking resumed: a legal write and read complete and count, then planted beats are flagged
+    reg_read(RegWCompleted, w_done);
+    reg_read(RegRCompleted, r_done);
+    q = idle_pins(1'b1);
+    q.aw = plain_req(8'h1, addr_t'(64'h3000), 8'd1, 3'd0, BurstIncr);
+    q.awvalid = 1;
+    q.awready = 1;
+    q.ar = q.aw;
+    q.arvalid = 1;
+    q.arready = 1;
+    q.wvalid = 1;
+    q.wready = 1;
+    q.wstrb = 1;
+    q.wlast = 0;
+    directed_pins = q;
+    tick();
+    q = idle_pins(1'b1);
+    q.wvalid = 1;
+    q.wready = 1;
+    q.wstrb = 2;
+    q.wlast = 1;
+    q.rvalid = 1;
+    q.rready = 1;
+    q.rid = 8'h1;
+    q.rlast = 0;
+    directed_pins = q;
+    tick();
+    q = idle_pins(1'b1);
+    q.bvalid = 1;
+    q.bready = 1;
+    q.bid = 8'h1;
+    q.rvalid = 1;
+    q.rready = 1;
+    q.rid = 8'h1;
+    q.rlast = 1;
+    directed_beat(q, pulses);
+    checks++;
+    if (pulses != 0) fail("a legal write and read after synchronisation flagged");
+    expect_reg(RegWCompleted, w_done + 1, "W_COMPLETED after a write once synchronised");
+    expect_reg(RegRCompleted, r_done + 1, "R_COMPLETED after a read once synchronised");
+    first_pulse = -1;
+    fault_pins_cycle = cyc + 1;
+    directed_beat(probe_pins(), pulses);
+    checks++;
+    if ((pulses != 1 || first_pulse - fault_pins_cycle > 2))
+      fail("planted B and R beats without a transaction after synchronisation: not flagged");
+    reg_read(RegCapInfo, rd_value);
+    checks++;
+    if ((rd_value[31] !== 1'b1 || rd_value[5:0] !== 6'(RBNoWrite)))
+      fail($sformatf("CAP_INFO %h after the planted beats, expected rule B_NO_WRITE", rd_value));
+    expect_reg(RegStickyHi, 32'((1 << (RBNoWrite - 32)) | (1 << (RRNoRead - 32))),
+               "STICKY_HI after the planted beats");
+    // the quiet run's exact length, on an idle port
+    quiet_run_edges(resp_to);
+    read_everything();
+  endtask
+
+  // More outstanding transactions than a pending count holds (300 reads, then 300 writes,
+  // each of one beat): each direction reports its capacity rule once, flags no legal beat
+  // while its count is out of range, and is tracked again after a quiet run.
+  task automatic run_paused_counts();
+    longint pulses;
+    pins_t  q;
+    rules_t expected = '0;
+    addr_t  base = addr_t'(64'h10_0000);
+    models_on = 0;
+    directed_pins = idle_pins(1'b1);
+    tick(2);
+    expect_status(ModeBits, 32'h0, "tracked after the system reset");
+    for (int k = 0; k < 300; k++) begin
+      q = idle_pins(1'b1);
+      q.ar = plain_req(8'h5, base + addr_t'(64 * k), 8'd0, 3'(log2_bytes(DataBytes)), BurstIncr);
+      q.arvalid = 1;
+      q.arready = 1;
+      directed_pins = q;
+      tick();
+    end
+    // the count left its range: the read direction waits for a quiet run
+    reg_read_nb(RegStatus);
+    for (int k = 0; k < 300; k++) begin
+      q = idle_pins(1'b1);
+      q.rvalid = 1;
+      q.rready = 1;
+      q.rid = 8'h5;
+      q.rlast = 1;
+      q.rdata = MaxDataW'(k);
+      directed_pins = q;
+      tick();
+    end
+    checks++;
+    if ((read_value[next_tag-1] & ModeBits) !== 32'h20)
+      fail($sformatf("STATUS %h after 300 reads, expected R_SYNC_WAIT alone", read_value[next_tag-1]
+           ));
+    for (int k = 0; k < 300; k++) begin
+      q = idle_pins(1'b1);
+      q.aw = plain_req(8'h6, base + addr_t'(64 * k), 8'd0, 3'(log2_bytes(DataBytes)), BurstIncr);
+      q.awvalid = 1;
+      q.awready = 1;
+      q.wvalid = 1;
+      q.wready = 1;
+      q.wlast = 1;
+      q.wstrb = MaxDataBytes'((1 << DataBytes) - 1);
+      directed_pins = q;
+      tick();
+    end
+    // the read direction quiet for 300 cycles: tracked; the write direction waits
+    reg_read_nb(RegStatus);
+    for (int k = 0; k < 300; k++) begin
+      q = idle_pins(1'b1);
+      q.bvalid = 1;
+      q.bready = 1;
+      q.bid = 8'h6;
+      directed_pins = q;
+      tick();
+    end
+    checks++;
+    if ((read_value[next_tag-1] & ModeBits) !== 32'h10)
+      fail($sformatf(
+           "STATUS %h after 300 writes, expected W_SYNC_WAIT alone", read_value[next_tag-1]));
+    directed_pins = idle_pins(1'b1);
+    tick(260);
+    checks++;
+    if (n_error_pulses != 2)
+      fail($sformatf("%0d error pulses, expected 2 (R_OVERFLOW and W_OVERFLOW)", n_error_pulses));
+    expected[RWOverflow] = 1;
+    expected[RROverflow] = 1;
+    expect_rule_counts(expected, "300 reads then 300 writes");
+    expect_reg(RegStickyLo, 32'h0, "STICKY_LO after 300 reads then 300 writes");
+    expect_reg(RegStickyHi, 32'((1 << (RWOverflow - 32)) | (1 << (RROverflow - 32))),
+               "STICKY_HI after 300 reads then 300 writes");
+    expect_status(ModeBits, 32'h0, "both directions quiet for QUIET cycles");
+    // tracked again: beats without a transaction are flagged
+    directed_beat(probe_pins(), pulses);
+    checks++;
+    if (pulses != 1) fail("planted B and R beats after the quiet run: not flagged");
+    expected[RBNoWrite] = 1;
+    expected[RRNoRead]  = 1;
+    expect_rule_counts(expected, "planted beats after the quiet run");
+    read_everything();
+  endtask
+
   // ------------------------------------------------------------------ main
   initial begin
     longint txns;
+    int rst_cycles, resp_timeout_arg, pre_cycles, post_cycles;
     if (!$value$plusargs("test=%s", test_name)) test_name = "legal";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("txns=%d", txns)) txns = 2000;
     if (!$value$plusargs("reset_rate=%d", reset_rate)) reset_rate = 0;
     if (!$value$plusargs("corrupt_rate=%d", corrupt_rate)) corrupt_rate = 0;
+    if (!$value$plusargs("alone_rate=%d", alone_rate)) alone_rate = 0;
+    if (!$value$plusargs("rst_cycles=%d", rst_cycles)) rst_cycles = 2;
+    if (!$value$plusargs("resp_timeout=%d", resp_timeout_arg)) resp_timeout_arg = 0;
+    if (!$value$plusargs("pre_cycles=%d", pre_cycles)) pre_cycles = 2000;
+    if (!$value$plusargs("post_cycles=%d", post_cycles)) post_cycles = 3000;
     ref_only = $test$plusargs("ref_only");
     rng = new(seed * 32'h9E37_79B9 + 1);
     shape = default_shape(ADDR_W, DataBytes, ID_W, MAX_WRITES, MAX_READS);
@@ -1506,12 +1898,15 @@ module tb_axi_check;
     $display(
         "tb_axi_check: test %s seed %0d, ADDR_W %0d DATA_W %0d ID_W %0d MAX_WRITES %0d MAX_READS %0d",
         test_name, seed, ADDR_W, DATA_W, ID_W, MAX_WRITES, MAX_READS);
-    // reset, from the random initial state (the register test starts on a quiet port)
-    directed_pins = idle_pins(1'b1);
-    models_on = test_name != "registers" && test_name != "limits";
+    // a system reset, from the random initial state: the checker's and the port's (the
+    // directed tests start on a quiet port)
+    directed_pins = idle_pins(1'b0);
+    models_on = test_name != "registers" && test_name != "limits" && test_name != "paused_counts";
     rst_left = 4;
     port_reset_left = 6;
-    tick(8);
+    tick(6);
+    directed_pins = idle_pins(1'b1);
+    tick(2);
     case (test_name)
       "legal": begin
         run_legal(txns);
@@ -1532,6 +1927,8 @@ module tb_axi_check;
       "registers": run_registers();
       "stress": run_stress(txns);
       "limits": run_limits();
+      "sync_reset": run_sync_reset(rst_cycles, 16'(resp_timeout_arg), pre_cycles, post_cycles);
+      "paused_counts": run_paused_counts();
       default: fail({"unknown test ", test_name});
     endcase
     $display("tb_axi_check: %0d cycles, %0d checks, %0d register reads, %0d writes, %0d SLVERR",
@@ -1549,6 +1946,9 @@ module tb_axi_check;
         slave.n_exokay, slave.n_err);
     $display("tb_axi_check: paused: %0d write, %0d read; drained: %0d write, %0d read", n_w_paused,
              n_r_paused, n_w_drain, n_r_drain);
+    $display(
+        "tb_axi_check: sync wait: a pending count out of range %0d write, %0d read; quiet runs %0d write, %0d read",
+        n_w_pending_out, n_r_pending_out, n_w_sync_quiet, n_r_sync_quiet);
     if (checks == 0) fail("nothing was checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
