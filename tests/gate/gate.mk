@@ -161,7 +161,7 @@ $(GATE_IV_RUNS:%=gate-run-%): gate-run-%:
 	rm -f $$result $$sim; start=$$SECONDS; built=$$SECONDS; \
 	if $(call gate_no_netlist,$(GATE_CFG_$*)); then \
 	  echo "no synthesized netlist of $(GATE_CFG_$*): synthesis failed or not run" > $$log; echo "FAIL no netlist" > $$result; \
-	elif ! timeout $(GATE_TIMEOUT) $(IVERILOG) -g2012 -DFUNCTIONAL '-DUNIT_DELAY=#1' $(GATE_PARAMS_$*) \
+	elif ! timeout $(GATE_TIMEOUT) $(IVERILOG) -g2012 -Itests/gate -DFUNCTIONAL '-DUNIT_DELAY=#1' $(GATE_PARAMS_$*) \
 	       -s $(GATE_BENCH_$*) -o $$sim $(GATE_MODELS) $(call gate_netlist,$(GATE_CFG_$*)) \
 	       tests/gate/$(GATE_BENCH_$*).sv > $$log 2>&1; then \
 	  echo "FAIL build error" > $$result; \

@@ -71,20 +71,7 @@ module tb_gate_reset_funnel;
       .irq           (irq)
   );
 
-  // A reduction XOR is unknown when any bit is unknown.
-  task automatic check_known(input [1023:0] name, input value_has_x);
-    if (value_has_x) begin
-      $display("cycle %0d after reset: %0s is unknown", cycle, name);
-      errors = errors + 1;
-    end
-  endtask
-
-  task automatic check_expected(input [1023:0] name, input as_expected);
-    if (!as_expected) begin
-      $display("cycle %0d after reset: %0s", cycle, name);
-      errors = errors + 1;
-    end
-  endtask
+  `include "gate_reset_checks.svh"
 
   task automatic check_controls;
     check_known("s_axis_tready", ^s_axis_tready === 1'bx);
@@ -110,10 +97,6 @@ module tb_gate_reset_funnel;
     check_expected("ts_value is not the cycle number", ts_value === 64'(cycle));
   endtask
 
-  always #HALF_PERIOD clk = !clk;
-
-  // Outputs are sampled one time unit before the clock edge that ends their cycle, settled
-  // through the unit-delay cells; cycle 0 is the first cycle with rst_n high.
   initial begin
     clk    = 1'b0;
     rst_n  = 1'b0;
@@ -126,20 +109,7 @@ module tb_gate_reset_funnel;
       check_expected("ts_value is not all ones in reset", ts_value === TS_IN_RESET);
       @(posedge clk);
     end
-    @(negedge clk);
-    rst_n = 1'b1;
-    // The outputs of the first cycle out of reset, then of idle cycles after it.
-    for (cycle = 0; cycle < CHECK_CYCLES; cycle = cycle + 1) begin
-      #(HALF_PERIOD - 1);
-      check_controls();
-      @(negedge clk);
-    end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d unknown or wrong control outputs", errors);
-    end
-    $finish;
+    run_after_reset();
   end
 
 endmodule

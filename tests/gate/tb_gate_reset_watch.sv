@@ -72,20 +72,7 @@ module tb_gate_reset_watch;
       .irq              (irq)
   );
 
-  // A reduction XOR is unknown when any bit is unknown.
-  task automatic check_known(input [1023:0] name, input value_has_x);
-    if (value_has_x) begin
-      $display("cycle %0d after reset: %0s is unknown", cycle, name);
-      errors = errors + 1;
-    end
-  endtask
-
-  task automatic check_expected(input [1023:0] name, input as_expected);
-    if (!as_expected) begin
-      $display("cycle %0d after reset: %0s", cycle, name);
-      errors = errors + 1;
-    end
-  endtask
+  `include "gate_reset_checks.svh"
 
   task automatic check_controls;
     check_known("s_axil_awready", ^s_axil_awready === 1'bx);
@@ -106,30 +93,13 @@ module tb_gate_reset_watch;
     check_expected("irq is not 0", irq === 1'b0);
   endtask
 
-  always #HALF_PERIOD clk = !clk;
-
-  // Outputs are sampled one time unit before the clock edge that ends their cycle, settled
-  // through the unit-delay cells; cycle 0 is the first cycle with rst_n high.
   initial begin
     clk    = 1'b0;
     rst_n  = 1'b0;
     errors = 0;
     cycle  = -RESET_CYCLES;
     repeat (RESET_CYCLES) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    // The outputs of the first cycle out of reset, then of idle cycles after it.
-    for (cycle = 0; cycle < CHECK_CYCLES; cycle = cycle + 1) begin
-      #(HALF_PERIOD - 1);
-      check_controls();
-      @(negedge clk);
-    end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d unknown or wrong control outputs", errors);
-    end
-    $finish;
+    run_after_reset();
   end
 
 endmodule
