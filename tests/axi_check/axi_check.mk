@@ -93,10 +93,11 @@ $(eval $(call axi_check_test,$(1),sync_reset_timeout,+test=sync_reset +seed=$(2)
 $(eval $(call axi_check_test,$(1),paused_counts,+test=paused_counts +seed=$(2)12,$(4)))
 $(eval $(call axi_check_test,$(1),legal_alone_resets,+test=legal +seed=$(2)13 +txns=$(3) +reset_rate=4 +alone_rate=50,$(4)))
 endef
-$(eval $(call axi_check_sync_tests,a32_d64_i4_m4,4,25000,TEST_RESULTS))
 $(eval $(call axi_check_sync_tests,a32_d32_i1_m1,1,25000,TEST_RESULTS))
 $(eval $(call axi_check_sync_tests,a64_d128_i8_m16,2,25000,TEST_RESULTS))
 $(eval $(call axi_check_sync_tests,a64_d64_i4_w1r16,3,100000,AXI_CHECK_LONG_RESULTS))
+# The default parameters, a build of their own: outside `make test`, for its time.
+$(eval $(call axi_check_sync_tests,a32_d64_i4_m4,4,25000,AXI_CHECK_LONG_RESULTS))
 
 # The figures, from the logs of the runs: legal transactions checked with no false error, and
 # every rule's injected fault, flagged with its rule, and how many cycles after the pins.
