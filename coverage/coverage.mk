@@ -26,7 +26,9 @@ COV_TB_RESULTS   := $(filter-out $(TB_DETECT_TABLE),\
                         $(RESULTS)/lockstep/%,$(TEST_RESULTS)))
 COV_RESULTS      := $(COV_UNIT_RESULTS) $(COV_TB_RESULTS)
 
-# Every run must pass and leave its coverage file; the report is written either way.
+# Every run must pass and leave its coverage file, but for a failing run listed in
+# tests/known_failures.txt, which is reported as `make test` reports it and not merged; the
+# report is written either way.
 .PHONY: coverage
 coverage: $(COV_RESULTS) $(COV_POINTS) $(COV_SRC)/summarize.py $(COV_SRC)/exclusions.txt
 	@mkdir -p $(COV_DIR)
@@ -34,7 +36,9 @@ coverage: $(COV_RESULTS) $(COV_POINTS) $(COV_SRC)/summarize.py $(COV_SRC)/exclus
 	for result in $(COV_RESULTS); do \
 	  name=$${result#$(RESULTS)/}; name=$${name%.result}; dat=$${result%.result}.dat; \
 	  verdict=$$(cat $$result 2>/dev/null); \
-	  if [ "$$verdict" != PASS ]; then \
+	  if [ "$$verdict" != PASS ] && grep -qE "^$$name([[:space:]]|$$)" tests/known_failures.txt 2>/dev/null; then \
+	    echo "known failure: $$name (see tests/known_failures.txt), not merged"; continue; \
+	  elif [ "$$verdict" != PASS ]; then \
 	    fail=1; echo "FAILED: $$name ($${verdict:-no result}) log: $(LOGS)/$$name.log" | tee -a $(COV_DIR)/runs.txt; \
 	  elif [ ! -s $$dat ]; then \
 	    fail=1; echo "FAILED: $$name (no coverage file $$dat from its run)" | tee -a $(COV_DIR)/runs.txt; \
