@@ -88,7 +88,7 @@ The test command:
   test, the model self-test and the detection table; each writes
   `build/results/<name>.result` and a log in `build/logs/`. The closing line is
   `N passed, N failed`; a failing test listed in `tests/known_failures.txt` is reported,
-  not counted (none is listed today). Use `make -j$(nproc) test`.
+  not counted (two are listed today, see Known issues). Use `make -j$(nproc) test`.
 - `make coverage`: merges the coverage file that every simulation of `make test` writes
   (it builds nothing of its own) and fails below 90% of the lines or branches of `rtl/`
   (exclusions, each with its reason, in `coverage/exclusions.txt`; none today), on any
@@ -120,6 +120,12 @@ that measured them.
   sequence and static targets (stored at issue), orphan and lost writeback (class bit 7),
   first-violation capture, sticky bits, counters, irq and trigger; the shared timebase
   (EXT_TIMEBASE, `ts_value`, the step check) and the cross-trigger (`trig_in`).
+- Arming and unknown instructions (the specification's "Arming" and "Violation classes"):
+  the first issue of a session takes the epoch of the latest fetch captured before it
+  (the fetch side is on the right path at pipe_empty, while an instruction fetched before
+  the last redirect may still wait to issue) and is judged against it; a register write in
+  the completion of an instruction outside the decoded subset (a CSR read, an M-extension
+  result) is accepted, not ORPHAN.
 - New in 1.1 (the specification's sections "The shadow scoreboard" and "Arming"):
   - SB_SPARE (0 to 8, default 2) spare slots beyond SB_SIZE. An issue that leaves more
     than SB_SIZE in flight is an overrun, raised on every such issue; RAW checking pauses
@@ -149,7 +155,10 @@ that measured them.
   layout's largest set at SB_SPARE 8 and a set at SB_SPARE 0 among them). Directed tests
   for every fault kind, the requirements' corner cases, bus bad input, monitor reset and
   disable mid-program, the shared timebase with an offset start, a wrap and a bad step,
-  the cross-trigger alone, with a violation, while FROZEN and disabled; and for 1.1,
+  the cross-trigger alone, with a violation, while FROZEN and disabled; arming next to an
+  old-epoch instruction waiting to issue, after a re-enable and after a monitor reset, and
+  CSR and M-extension writebacks on the right and the wrong path (`tb/*/script_arm_*`,
+  `tb/*/script_unknown_wb`); and for 1.1,
   checks on spare-slot entries (lost and orphan writeback, wrong static target, stale
   register and memory writes, repeated overruns), exhaustion into the gap, tracking
   resumed behind a gap, the fallback, the gap at the head with a store, and violations of
@@ -183,7 +192,8 @@ that measured them.
   in-flight count outside the fallback, completion order, the RAW pause; k-induction with
   proved lemmas); arming (checking-active in ARMED, FROZEN and the arming cycle,
   tracing-active and the freeze count in ARMED and the arming cycle only, FROZEN left
-  only by disable, one end per session, the freeze point); the packer (every cycle record
+  only by disable, one end per session, the freeze point); the epoch unit (the first
+  issue's adopted epoch, the fetch register from reset, at EPOCH_W 1 and 4); the packer (every cycle record
   written or counted, none in FROZEN, the marker's count, END never dropped and always
   with tlast); the FIFO (level, no overflow or underflow, order, at 2 to 33 entries and
   both record widths); the AXI4-Lite slave with the register decode (one response per
@@ -198,14 +208,15 @@ that measured them.
   before its first nor outside its window, the Kth hit, the 16-bit count's saturation),
   the first-hit capture and the 32-bit HIT_COUNT counters at saturation. Each property
   also runs as concurrent SVA in `sva/*_props_sva.sv` in the unit and top-level tests.
-- `make coverage`: 99.96% of the lines (2,688 of 2,689) and 99.4% of the branches (1,035 of
-  1,041) of every block's RTL, no exclusions; not reached: the default arm of the watch
+- `make coverage`: 99.96% of the lines (2,725 of 2,726) and 99.4% of the branches (1,046 of
+  1,052) of every block's RTL, no exclusions (the two known failures' runs are reported and
+  not merged); not reached: the default arm of the watch
   unit's SLOT_STATE read case (a line and a branch), the saturation arms of the packer's
   drop count, the funnel's idle count and the AXI4 checker's completed count and latency
   sum (the first proved in `make formal`, the others not yet), and the JTAG bus master's
   wait for a response handshake still busy, which the specification's TCK of at most
-  clk/4 leaves unreachable. Test-plan cover points: 226 of 226; every cover property of
-  `sva/` (234) reached.
+  clk/4 leaves unreachable. Test-plan cover points: 238 of 238; every cover property of
+  `sva/` (253) reached.
 - `make mutants`: 47 of 50 mutants killed (30 monitor rows, re-pointed where the 1.1
   changes moved their lines, none redrawn since no drawn statement was removed; 10 funnel,
   10 watch); m04 and m27
@@ -217,63 +228,89 @@ that measured them.
 
   | config | top | cells | area (um^2) | slow raw | slow buffered | fast raw | fast buffered |
   | --- | --- | --- | --- | --- | --- | --- | --- |
-  | default | apron_trace | 15,006 | 183,201 | -0.742 | +6.728 | +7.242 | +7.242 |
-  | largest | apron_trace | 31,371 | 464,633 | -7.399 | +5.624 | +6.994 | +7.242 |
+  | default | apron_trace | 14,912 | 184,737 | +0.685 | +6.728 | +7.242 | +7.242 |
+  | largest | apron_trace | 33,520 | 465,572 | -6.953 | +5.630 | +7.000 | +7.242 |
   | funnel_default | apron_funnel | 9,340 | 127,272 | +0.814 | +6.515 | +8.419 | +10.641 |
   | watch_default | apron_watch | 9,602 | 77,064 | +6.728 | +6.728 | +7.242 | +7.242 |
-  | axi_check_largest | apron_axi_check | 49,614 | 389,123 | +4.227 | +4.710 | +7.242 | +7.242 |
-  | jtag_default | apron_jtag | 3,636 | 31,236 | +10.111 | +10.111 | +11.745 | +11.745 |
+  | axi_check_largest | apron_axi_check | 50,935 | 393,242 | +3.000 | +4.616 | +7.242 | +7.242 |
+  | jtag_default | apron_jtag | 3,269 | 31,580 | +10.175 | +10.175 | +11.771 | +11.771 |
   | lockstep_default | apron_lockstep | 6,676 | 64,610 | +6.439 | +6.439 | +7.207 | +7.207 |
 
-  (`make synth FLOW_CONFIGS="..."` on this tree; the largest monitor set is SB_SIZE 8 with
+  (`make synth FLOW_CONFIGS="..."`: default, largest, axi_check_largest and jtag_default
+  on this tree; the funnel, watch and lockstep rows on the same RTL of those blocks before
+  the constraints gained their minimum delays, which change no setup figure; the largest
+  monitor set is SB_SIZE 8 with
   SB_SPARE 8 at XLEN 64, the AXI4 checker's largest ADDR_W 64, DATA_W 128, ID_W 8 and 16
-  writes and reads.) The raw negative figures are single unbuffered enable nets (257 loads
-  in the largest's FIFO, 128 on the default's stream-slice enable from `m_axis_tready`),
-  which buffering clears; +6.728 and +7.242 are flop-to-port paths into the 0.70 output
-  budget of `trigger`, `trig_out` and `trig_pulse`. The worst buffered paths are `m_axis_tready` into the stream slice
-  (largest) and the AXI4 checker's register-bus read. The JTAG block is timed with both
+  writes and reads.) The raw figures below +1 ns are single unbuffered enable nets (257
+  loads in the largest's FIFO, 128 on the default's stream-slice enable from
+  `m_axis_tready`), which buffering clears; +6.728 and +7.242 are flop-to-port paths into
+  the 0.70 output budget of `trigger`, `trig_out` and `trig_pulse`. The worst buffered
+  paths are `m_axis_tready` into the stream slice (largest) and the AXI4 checker's
+  register-bus read. The JTAG block is timed with both
   clocks (clk 25 ns, tck 100 ns, asynchronous groups with the handshakes' held words
   bounded to one clk period, the one timing exception, in `flow/apron_jtag.sdc`); its
   figure is the worse of the two clocks, clk (tck: +19.228 slow, +19.742 fast).
 
 - Layout (`make pnr`, sky130hd, one 25 ns clock; constraints `flow/<top>.sdc`, every port
-  with a delay, no false or multicycle path in the single-clock blocks):
+  with a maximum and, since this tree, a minimum delay; no false or multicycle path in the
+  single-clock blocks; sign-off takes the worst slack over every path group at each
+  corner):
 
-  `make pnr NUM_CORES=4 FLOW_CONFIGS="default largest"` on a snapshot of the monitor's
-  release 1.1 work taken before it was merged here; every file of `rtl/apron_trace.f`,
-  the defines and the two configurations' flow settings were compared with this tree's
-  and are identical. Every net routed, 0 router DRC violations, no negative slack, no
-  slew, capacitance or fanout violation:
+  - With the minimum delays: `make pnr` at default, largest, funnel_default and
+    watch_default was started on this tree's RTL and constraints (every file of the four
+    blocks' file lists, the defines, the constraints and the flow settings compared with
+    this tree's: identical). Hold repair at clock-tree synthesis now works on the port paths
+    (end points with hold violations before repair and hold buffers inserted: default 476
+    and 553, largest 820 and 1,219, funnel 2,199 and 687, watch unit 222 and 375).
+    None had finished when this was written (about 3.5 hours on eight cores shared with
+    the test runs), so no sign-off figure of this tree exists yet: the largest and the
+    funnel were in detailed routing after their antenna repair passes (0 violations before
+    the last repair, 89 and then 9 antenna violations on the largest), the default at 21
+    router violations in the router's stubborn-tile iterations, and the watch unit,
+    restarted on four threads after two single-thread iterations that left 6,145, at 6,386
+    after its first.
+  - Before the minimum delays (the setup delay was also the minimum, so no port-to-flop
+    or flop-to-port hold check could fail, and the hold figures below are those of
+    register-to-register paths only): `make pnr NUM_CORES=4 FLOW_CONFIGS="default
+    largest"` on the monitor's release 1.1 RTL, every net routed, 0 router DRC
+    violations, no negative slack, no slew, capacitance or fanout violation:
 
-  | config | cells | utilisation | slow setup | slow hold | fast setup | fast hold | slew / cap violations |
-  | --- | --- | --- | --- | --- | --- | --- | --- |
-  | default | 22,485 | 47.0% | +4.483 | +0.905 | +6.346 | +0.285 | 0 / 0 |
-  | largest | 55,729 | 35.7% | +4.090 | +0.884 | +6.182 | +0.255 | 0 / 0 |
+    | config | cells | utilisation | slow setup | slow hold | fast setup | fast hold | slew / cap violations |
+    | --- | --- | --- | --- | --- | --- | --- | --- |
+    | default | 22,485 | 47.0% | +4.483 | +0.905 | +6.346 | +0.285 | 0 / 0 |
+    | largest | 55,729 | 35.7% | +4.090 | +0.884 | +6.182 | +0.255 | 0 / 0 |
 
-  (slack in ns, from the extracted routed design.) The worst setup path of both is the
-  monitor's registered `trigger` into its 0.70 output budget. The largest configuration
-  (SB_SIZE 8 + SB_SPARE 8, XLEN 64, FIFO_DEPTH 32, TDATA_WIDTH 256) runs at
-  CORE_UTILIZATION 30 and PLACE_DENSITY 0.50, and both monitor configurations repair slew
-  and capacitance 20% inside their limits (SLEW_MARGIN, CAP_MARGIN), which cleared the
-  largest's post-route slew and capacitance violations of 1.0. The funnel and the watch
-  unit were laid out at their defaults on their 1.0 RTL (`make pnr FLOW_CONFIGS=
-  "funnel_default watch_default"`: every net routed, 0 DRC, worst setup +1.849 and +4.836
-  ns slow, hold positive at both corners, no slew or capacitance violation); their 1.1
-  changes (RUN_IDLE, MALFORMED, the queue's sync cycles) are synthesized above but not
-  laid out again.
+    (slack in ns, from the extracted routed design.) The worst setup path of both is the
+    monitor's registered `trigger` into its 0.70 output budget. The largest configuration
+    (SB_SIZE 8 + SB_SPARE 8, XLEN 64, FIFO_DEPTH 32, TDATA_WIDTH 256) runs at
+    CORE_UTILIZATION 30 and PLACE_DENSITY 0.50 and repairs slew and capacitance 20% inside
+    their limits (SLEW_MARGIN, CAP_MARGIN), which cleared its post-route slew and
+    capacitance violations of 1.0; the default configuration sets neither margin. The
+    funnel and the watch unit (whose configuration sets both margins) were laid out at
+    their defaults on their 1.0 RTL (`make pnr FLOW_CONFIGS="funnel_default
+    watch_default"`: every net routed, 0 DRC, worst setup +1.849 and +4.836 ns slow, hold
+    positive at both corners, no slew or capacitance violation).
 
-- Gate level (`make gate`, 2 passed, on this tree): the default configuration's
-  synthesized netlist ran the top-level test `random_1_s3` (random faults, random tready)
-  and matched the RTL run exactly, and, started from X in Icarus with sky130's cell models
-  and unit delays, left reset with every control output known. Verilator runs the PDK's
-  cell models with the four primitives of `tests/gate/sky130_udp_verilator.v` in place of
-  `primitives.v`: with the stock primitives a flop's new value reaches the next flop within
-  the same edge in Verilator (seen on a three-flop chain).
+- Gate level (`make gate`, 8 passed, on this tree): the synthesized netlist of every
+  laid-out configuration runs one top-level test against its reference, in Verilator with
+  the PDK's functional cell models, and a from-X reset check in Icarus with unit delays
+  (every flop starting unknown, 300 idle cycles after reset, every control output known,
+  and the values the specifications give out of reset): the monitor's default
+  (`random_1_s3`: random faults and tready) and largest (`inject_calls_s3` with long
+  tready-low stretches, which fill the 33-entry FIFO and drop records), the funnel
+  (`n4_w128_races`) and the watch unit (`x32_n4_reset_ops_s3`, resets in operation and
+  SLVERR cases). Verilator runs the PDK's cell models with the four primitives of
+  `tests/gate/sky130_udp_verilator.v` in place of `primitives.v`: with the stock
+  primitives a flop's new value reaches the next flop within the same edge in Verilator
+  (seen on a three-flop chain).
 - CI time: `.ci/run` in a fresh clone with an empty HOME, restricted to two cores
-  (`taskset -c 0,1`, nproc 2), beside two layout runs and other builds on the other six:
-  74.2 minutes (4,454 s), closing with `780 passed, 0 failed`; the build folder held 1.2
-  GB at the end. An eight-core run was not timed on its own (the one made shared the
-  machine with the layouts and the two-core run).
+  (`taskset -c 0,1`, nproc 2) beside four layout runs, had 268 results after 77 minutes,
+  far behind the previous tree's whole run (74.2 minutes), so it was stopped and resumed
+  in the same clone on all eight cores (with the layouts): the rest took 1,856 s and
+  closed `805 passed, 1 failed`, the failure being `make coverage`, which counted the two
+  known failures' runs; with the coverage target mended, `.ci/run` again in the same
+  clone at this tree (incremental, 1,938 s) closed `806 passed, 0 failed`. No two-core
+  time of this tree was measured.
 
 ### Trace funnel (apron_funnel)
 
@@ -332,7 +369,10 @@ that measured them.
   early or late, W with no burst left, WSTRB against the byte lanes of address, size,
   burst and beat, B only after address and last beat, EXOKAY only after an exclusive);
   the read tracker (R to the oldest read of its ID, other IDs interleaving, RLAST early or
-  late, EXOKAY); capacity overflow with tracking paused until drained; a response time-out
+  late, EXOKAY); capacity overflow with tracking paused until drained; the sync wait
+  (after the checker's own reset, and after a paused count leaves its range, a direction
+  tracks nothing until a port-reset cycle or a quiet run of RESP_TIMEOUT cycles, 256 with
+  the time-outs off; STATUS.W_SYNC_WAIT and R_SYNC_WAIT); a response time-out
   per tracker entry; per rule an enable, a sticky bit and a 32-bit counter; first-error
   capture; completed count, summed and maximum latency and high-water mark per direction;
   `error_pulse`, `irq`, `trigger`; registers over the monitor's AXI4-Lite slave with its
@@ -344,13 +384,21 @@ that measured them.
   in operation) against a reference written from the specification that predicts every
   `error_pulse`, capture, counter, statistic, irq and bus response, at ADDR 32 / DATA 32 /
   ID 1 / MAX 1 and ADDR 64 / DATA 128 / ID 8 / MAX 16 (a third set, ADDR 64 / DATA 64 /
-  ID 4 / one write and 16 reads, in `make axi-check-long`); a unit test of the lane
+  ID 4 / one write and 16 reads, in `make axi-check-long`); directed tests of a checker
+  reset alone amid legal traffic (1 to 3 cycles, with and without RESP_TIMEOUT:
+  `axi_check/*/sync_reset*`), of random checker resets that leave the port running
+  (`legal_alone_resets`) and of 300 reads and then 300 writes in flight
+  (`paused_counts`: one capacity error each and nothing else), and the same at the
+  default parameters (ADDR 32 / DATA 64 / ID 4 / MAX 4) in `make axi-check-long`, as
+  they need a build of their own; a unit test of the lane
   calculator at every DATA_W, the address rules at every ADDR_W and DATA_W pair, a
   handshake unit and a statistics unit.
-- Measured by `make test` (`make axi-check` prints them): 110,099 legal transactions with
+- Measured by `make test` (`make axi-check` prints them): 160,133 legal transactions with
   no error; 49 of 49 rules, one injected fault each, flagged with their rule on
-  `error_pulse` exactly two cycles after the pins, at both sets (and at the third in
-  `make axi-check-long`, which also runs 1,115,180 legal transactions in all).
+  `error_pulse` exactly two cycles after the pins, at both sets. Of `make
+  axi-check-long`, the six default-parameter sync-wait tests passed on this tree's RTL;
+  the third set and the long runs were not run on it (on the previous tree: 49 of 49 at
+  the third set, 1,115,180 legal transactions in all).
 
 ### JTAG run control (apron_jtag)
 
@@ -368,14 +416,22 @@ that measured them.
   request/acknowledge handshake whose word is held until acknowledged.
 - Tests (`jtag/*`, `unit/jtag_tap/table`, `unit/jtag_runctl/n8`,
   `unit/sync_handshake/ratios`): a bit-banged JTAG driver at random TCK-to-clk ratios and
-  phases (TCK up to clk/4) against a reference that predicts every captured DR value and
+  phases (TCK from clk/2, beyond the specification's clk/4, to slower) against a
+  reference that predicts every captured DR value and
   core-side pin: IDCODE after every reset, all 32 IR codes, BYPASS chains, scans through
   the Pause states, reads and writes of a real watch unit behind the bus master with busy,
   SLVERR and DECERR, halt, resume, step 1 and N, halt on each trigger, TAP reset by TMS
   and by `trst_n` from every state, resets of either side in operation, a core responder
   with random latency; the TAP against an independent state table; the run control alone;
   both wrappers at clock ratios up to 12 to 1 changing during the run (no word lost,
-  duplicated or torn).
+  duplicated or torn). Resets near a crossing (`jtag/bus_reset_sweep_*`,
+  `jtag/status_reset_sweep_*`, TCK clk/4 and clk/5, several phases): a clk-side reset
+  0 to 16 clk cycles after a BUS response leaves the clk side ends the access cut or done
+  with the slave's own response and data, and a RUNCTL capture never shows a status
+  snapshot that was not sent; the handshake's source keeps its held word through its
+  reset. The wrapper alone under resets of either side at every offset
+  (`unit/sync_handshake/resets_*`), with a link of two or three edges, fails in the
+  three-edge case (see Known issues).
 - Measured by `make test`: halt on trigger 1 clk cycle from `trig_in` to `halt_req` in
   every trigger halt of every run.
 
@@ -406,8 +462,24 @@ that measured them.
 
 ## Known issues
 
-Each failing test stays in the suite and is listed in `tests/known_failures.txt` too; none
-is listed today.
+Each failing test stays in the suite and is listed in `tests/known_failures.txt` too; two
+are listed today.
+
+- `unit/sync_handshake/resets_seed29` and `resets_seed71` fail: a source-side reset that
+  reverts a request toggle the destination has already taken reaches the destination as
+  a new request, and the held word is taken a second time, when the reset's own way
+  through the link takes one destination edge more than the toggle's (a synchronizer
+  settling an edge later; the specification's link allows it, the RTL simulation never
+  shows it, as both paths have two flops). Closing it needs a change to the handshake's
+  protocol (a four-phase handshake, or a longer toggle path than the reset's).
+- The AXI4 checker after a reset of its own alone, or after a paused count left its
+  range, waits for a port-reset cycle or a quiet run of QUIET cycles (RESP_TIMEOUT, or 256
+  with the time-outs off) before it tracks again; the specification lists what a quiet
+  run can misjudge (a response later than 256 quiet cycles with the time-outs off, a write
+  whose data led its address across the reset, a W burst paused for a whole quiet run).
+- After a monitor reset, until the first fetch is captured, the first issue can only take
+  its own decode epoch: an old-epoch instruction issuing at the first pipe_empty with no
+  fetch captured since the reset is taken as right-path.
 
 - The detection misses (228 of 16,101 fired faults, `tb/detection_table`) all sit in the
   specification's blind windows: RAW is not checked from the first overrun until the pipe
@@ -452,12 +524,17 @@ is listed today.
 - The JTAG block's IR and DR parallel registers update on the rising TCK edge that leaves
   Update-IR or Update-DR, half a period after the standard's falling edge (its
   specification states it); a debugger sees no difference.
-- The funnel and the watch unit are laid out at their defaults on their 1.0 RTL only; the
-  largest legal funnel (NUM_SOURCES 8, IN_DEPTH 32, TDATA_WIDTH 256: 65,792 FIFO flops)
-  is not laid out.
-- CI on a two-core machine takes 74.2 minutes, inside the 75-minute limit by under a
-  minute and over the half-hour aim; most of it is the Verilator builds (about 100 test
-  builds and the 50 mutant builds). The next block that adds tests needs that time back
-  first.
-- `make pnr`, `make gate` and `make synth` stay outside the per-landing CI (about two
-  hours for `make pnr` on eight cores, 5 to 8 minutes for `make gate` with its synthesis).
+- The layouts with the ports' minimum delays have not finished (see "Layout"), so no
+  layout of this tree is signed off: hold at the ports is repaired but not yet confirmed
+  after routing. The funnel and the watch unit were last laid out complete on their 1.0
+  RTL; the largest legal funnel (NUM_SOURCES 8, IN_DEPTH 32, TDATA_WIDTH 256: 65,792 FIFO
+  flops) is not laid out.
+- CI on a two-core machine: 74.2 minutes on the previous tree, inside the 75-minute limit
+  by under a minute; this tree adds two unit builds and a proof, so it is likely over the
+  limit, and its two-core time was not measured (the two-core run made beside four layout
+  runs was far behind and was stopped; see "CI time"). Most of it is the Verilator builds
+  (about 100 test builds and the 50 mutant builds): that time must be won back before
+  anything else is added.
+- `make pnr`, `make gate` and `make synth` stay outside the per-landing CI (`make pnr` of
+  the four configurations ran over three hours on eight cores without finishing, beside
+  other work; about 10 minutes for `make gate` with its synthesis).
