@@ -193,9 +193,9 @@ that measured them.
   proved lemmas); arming (checking-active in ARMED, FROZEN and the arming cycle,
   tracing-active and the freeze count in ARMED and the arming cycle only, FROZEN left
   only by disable, one end per session, the freeze point); the epoch unit (the first
-  issue's adopted epoch, the fetch register from reset, at EPOCH_W 1 and 4); the packer (every cycle record
-  written or counted, none in FROZEN, the marker's count, END never dropped and always
-  with tlast); the FIFO (level, no overflow or underflow, order, at 2 to 33 entries and
+  issue's adopted epoch, the fetch register from reset, at EPOCH_W 1 and 4); the packer
+  (every cycle record written or counted, none in FROZEN, the marker's count, END never
+  dropped and always with tlast); the FIFO (level, no overflow or underflow, order, at 2 to 33 entries and
   both record widths); the AXI4-Lite slave with the register decode (one response per
   request, held until taken, SLVERR exactly in the specification's cases); the stream
   slice; the counters at saturation, from any state (the eight class counters, the
