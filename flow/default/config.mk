@@ -6,5 +6,8 @@ export VERILOG_TOP_PARAMS =
 
 include $(dir $(DESIGN_CONFIG))../common.mk
 
-export CORE_UTILIZATION ?= 40
+# At 40% the last met4 power strap ended 0.9 um from the die's right edge, and the met3 pads
+# of its via stacks left spacing violations against the edge pins that detailed route did
+# not clear; at 39% it ends 9.6 um from the edge.
+export CORE_UTILIZATION ?= 39
 export PLACE_DENSITY ?= 0.60
