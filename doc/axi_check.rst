@@ -62,6 +62,8 @@ unit                          role
                               sync wait, ages and write time-outs
 ``apron_axi_check_rtrack``    the read tracker: R matching, paused mode, sync wait, ages and
                               read time-outs
+``apron_axi_check_quiet``     one per tracker: the quiet count and the end of the sync wait's
+                              quiet run
 ``apron_axi_check_stats``     one per direction: completed count, latency sum and maximum,
                               high-water mark
 ``apron_axi_check_regs``      register map, SLVERR decode, rule enables, sticky bits, rule
@@ -691,6 +693,10 @@ fires, ``resp_timeout`` in; ``rule_no_read``, ``rule_last``, ``rule_exokay``,
 ``rule_overflow``, ``rule_timeout``; the R info (``r_info_addr``, ``r_info_beat``), the
 time-out entry's ID and address; ``complete``, ``complete_latency``; ``paused``,
 ``sync_wait`` and ``tracked_count`` (*reg*) out.
+
+``apron_axi_check_quiet``, one in each tracker: ``cap_aresetn``, ``dir_valid`` (any of the
+direction's VALIDs), ``sync_wait``, ``resp_timeout`` in; ``quiet_done`` (this cycle completes
+a quiet run in the sync wait) out; holds the direction's quiet count.
 
 ``apron_axi_check_stats``: ``clear``, ``complete``, ``complete_latency``,
 ``tracked_next`` (the tracked count at the end of the cycle) in; ``completed[31:0]``,

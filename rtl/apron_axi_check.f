@@ -5,6 +5,7 @@ rtl/apron_axi_check_capture.v
 rtl/apron_axi_check_hs.v
 rtl/apron_axi_check_addr.v
 rtl/apron_axi_check_lanes.v
+rtl/apron_axi_check_quiet.v
 rtl/apron_axi_check_wtrack.v
 rtl/apron_axi_check_rtrack.v
 rtl/apron_axi_check_stats.v

@@ -45,7 +45,6 @@ module apron_axi_check_rtrack #(
   localparam integer BEAT_W = `APRON_AXC_BEAT_W;
   localparam integer AGE_W = `APRON_AXC_AGE_W;
   localparam integer PEND_W = `APRON_AXC_PEND_W;
-  localparam integer QUIET_W = `APRON_AXC_QUIET_W;
   localparam [CW-1:0] COUNT_ZERO = {CW{1'b0}};
   localparam [CW-1:0] COUNT_ONE = {{(CW - 1) {1'b0}}, 1'b1};
   localparam [CW-1:0] COUNT_FULL = N[CW-1:0];
@@ -59,9 +58,6 @@ module apron_axi_check_rtrack #(
   localparam integer PEND_INIT = N + 1;
   localparam [PEND_W-1:0] PEND_AT_OVERFLOW = PEND_INIT[PEND_W-1:0];
   localparam [PEND_W-1:0] PEND_ONE = {{(PEND_W - 1) {1'b0}}, 1'b1};
-  localparam [QUIET_W-1:0] QUIET_ZERO = {QUIET_W{1'b0}};
-  localparam [QUIET_W-1:0] QUIET_ONE = {{(QUIET_W - 1) {1'b0}}, 1'b1};
-  localparam [QUIET_W-1:0] QUIET_DEFAULT = `APRON_AXC_QUIET_DEFAULT;
 
   // One tracked read, packed: the stored AR fields, the beats taken, its age since the AR
   // beat and whether it has timed out.
@@ -75,22 +71,20 @@ module apron_axi_check_rtrack #(
   localparam integer E_W = F_TIMED_OUT + 1;
 
   // ---------------------------------------------------------------- state
-  reg  [  N*E_W-1:0] slot_reg;
-  reg  [  N*E_W-1:0] slot_next;
-  reg  [     CW-1:0] count_reg;
-  reg  [     CW-1:0] count_next;
-  reg                paused_reg;
-  reg                paused_next;
-  reg  [ PEND_W-1:0] pend_reg;
-  reg  [ PEND_W-1:0] pend_next;
+  reg  [ N*E_W-1:0] slot_reg;
+  reg  [ N*E_W-1:0] slot_next;
+  reg  [    CW-1:0] count_reg;
+  reg  [    CW-1:0] count_next;
+  reg               paused_reg;
+  reg               paused_next;
+  reg  [PEND_W-1:0] pend_reg;
+  reg  [PEND_W-1:0] pend_next;
   // Sync wait: the reads in flight are unknown (after rst_n, or after READ_PENDING left its
   // range), so nothing is tracked until a port reset or a quiet run of AR and R.
-  reg                sync_wait_reg;
-  reg                sync_wait_next;
-  reg  [QUIET_W-1:0] quiet_reg;
-  reg  [QUIET_W-1:0] quiet_next;
+  reg               sync_wait_reg;
+  reg               sync_wait_next;
 
-  wire               tracked;
+  wire              tracked;
 
   assign tracked = cap_aresetn && !paused_reg && !sync_wait_reg;
 
@@ -213,33 +207,34 @@ module apron_axi_check_rtrack #(
   end
 
   // ---------------------------------------------------------------- counts and paused mode
-  wire               r_last_beat;
-  wire               pend_out;
-  wire               r_dir_valid;
-  wire [QUIET_W-1:0] quiet_len;
-  wire [QUIET_W-1:0] quiet_inc;
-  wire               quiet_done;
+  wire r_last_beat;
+  wire pend_out;
+  wire r_dir_valid;
+  wire quiet_done;
 
   assign r_last_beat = r_fire && cap_rlast;
   // READ_PENDING is at least 1 while paused (the direction drains at 0), so it can leave its
   // range at the top end only; it then no longer proves a drain.
   assign pend_out = ar_fire && !r_last_beat && (pend_reg == PEND_MAX);
 
-  // Quiet run: QUIET is the response time-out, else a fixed run. The count holds the quiet
-  // cycles before this one; the run completes when this cycle brings it to QUIET, or past it
-  // after the time-out was lowered. A run ends at QUIET (at most 2^QUIET_W - 1) at the latest,
-  // so the count stays below its maximum and the increment cannot wrap.
+  // The sync wait ends at a quiet run of AR and R.
   assign r_dir_valid = cap_arvalid || cap_rvalid;
-  assign quiet_len = (resp_timeout != {`APRON_AXC_TIMEOUT_W{1'b0}}) ? resp_timeout : QUIET_DEFAULT;
-  assign quiet_inc = quiet_reg + QUIET_ONE;
-  assign quiet_done = !r_dir_valid && (quiet_inc >= quiet_len);
+
+  apron_axi_check_quiet u_quiet (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cap_aresetn (cap_aresetn),
+      .dir_valid   (r_dir_valid),
+      .sync_wait   (sync_wait_reg),
+      .resp_timeout(resp_timeout),
+      .quiet_done  (quiet_done)
+  );
 
   always @* begin
     count_next = count_reg;
     paused_next = paused_reg;
     pend_next = pend_reg;
     sync_wait_next = sync_wait_reg;
-    quiet_next = QUIET_ZERO;
     if (!cap_aresetn) begin
       count_next = COUNT_ZERO;
       paused_next = 1'b0;
@@ -249,8 +244,6 @@ module apron_axi_check_rtrack #(
       // The list and READ_PENDING stay empty; only the quiet run counts.
       if (quiet_done) begin
         sync_wait_next = 1'b0;
-      end else if (!r_dir_valid) begin
-        quiet_next = quiet_inc;
       end
     end else if (paused_reg) begin
       if (pend_out) begin
@@ -288,13 +281,11 @@ module apron_axi_check_rtrack #(
       paused_reg <= 1'b0;
       pend_reg <= PEND_ZERO;
       sync_wait_reg <= 1'b1;
-      quiet_reg <= QUIET_ZERO;
     end else begin
       count_reg <= count_next;
       paused_reg <= paused_next;
       pend_reg <= pend_next;
       sync_wait_reg <= sync_wait_next;
-      quiet_reg <= quiet_next;
     end
   end
 

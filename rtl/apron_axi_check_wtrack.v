@@ -60,7 +60,6 @@ module apron_axi_check_wtrack #(
   localparam integer AGE_W = `APRON_AXC_AGE_W;
   localparam integer PEND_W = `APRON_AXC_PEND_W;
   localparam integer LA_W = `APRON_AXC_LANE_ADDR_W;
-  localparam integer QUIET_W = `APRON_AXC_QUIET_W;
   localparam [CW-1:0] COUNT_ZERO = {CW{1'b0}};
   localparam [CW-1:0] COUNT_ONE = {{(CW - 1) {1'b0}}, 1'b1};
   localparam [CW-1:0] COUNT_FULL = N[CW-1:0];
@@ -73,9 +72,6 @@ module apron_axi_check_wtrack #(
   localparam [PEND_W:0] DATA_PEND_ZERO = {(PEND_W + 1) {1'b0}};
   localparam [PEND_W+1:0] SUM_ZERO = {(PEND_W + 2) {1'b0}};
   localparam [PEND_W+1:0] SUM_ONE = {{(PEND_W + 1) {1'b0}}, 1'b1};
-  localparam [QUIET_W-1:0] QUIET_ZERO = {QUIET_W{1'b0}};
-  localparam [QUIET_W-1:0] QUIET_ONE = {{(QUIET_W - 1) {1'b0}}, 1'b1};
-  localparam [QUIET_W-1:0] QUIET_DEFAULT = `APRON_AXC_QUIET_DEFAULT;
 
   // One tracked write, packed: the stored AW fields, the beats its data has taken, its age
   // since the AW beat and whether it has timed out.
@@ -92,31 +88,29 @@ module apron_axi_check_wtrack #(
   localparam integer E_W = F_TIMED_OUT + 1;
 
   // ---------------------------------------------------------------- state
-  reg  [  N*E_W-1:0] slot_reg;
-  reg  [  N*E_W-1:0] slot_next;
-  reg  [     CW-1:0] count_reg;
-  reg  [     CW-1:0] count_next;
-  reg  [     CW-1:0] addr_pos_reg;
-  reg  [     CW-1:0] addr_pos_next;
-  reg  [     CW-1:0] data_pos_reg;
-  reg  [     CW-1:0] data_pos_next;
-  reg                paused_reg;
-  reg                paused_next;
-  reg  [ PEND_W-1:0] addr_pend_reg;
-  reg  [ PEND_W-1:0] addr_pend_next;
+  reg  [ N*E_W-1:0] slot_reg;
+  reg  [ N*E_W-1:0] slot_next;
+  reg  [    CW-1:0] count_reg;
+  reg  [    CW-1:0] count_next;
+  reg  [    CW-1:0] addr_pos_reg;
+  reg  [    CW-1:0] addr_pos_next;
+  reg  [    CW-1:0] data_pos_reg;
+  reg  [    CW-1:0] data_pos_next;
+  reg               paused_reg;
+  reg               paused_next;
+  reg  [PEND_W-1:0] addr_pend_reg;
+  reg  [PEND_W-1:0] addr_pend_next;
   // AW beats minus WLAST beats while paused: signed, PEND_W bits and a sign.
-  reg  [   PEND_W:0] data_pend_reg;
-  reg  [   PEND_W:0] data_pend_next;
-  reg                w_open_reg;
-  reg                w_open_next;
+  reg  [  PEND_W:0] data_pend_reg;
+  reg  [  PEND_W:0] data_pend_next;
+  reg               w_open_reg;
+  reg               w_open_next;
   // Sync wait: the writes in flight are unknown (after rst_n, or after a pending count left
   // its range), so nothing is tracked until a port reset or a quiet run of AW, W and B.
-  reg                sync_wait_reg;
-  reg                sync_wait_next;
-  reg  [QUIET_W-1:0] quiet_reg;
-  reg  [QUIET_W-1:0] quiet_next;
+  reg               sync_wait_reg;
+  reg               sync_wait_next;
 
-  wire               tracked;
+  wire              tracked;
 
   assign tracked = cap_aresetn && !paused_reg && !sync_wait_reg;
 
@@ -393,19 +387,21 @@ module apron_axi_check_wtrack #(
   assign pend_out = addr_pend_out || data_pend_out;
 
   // ---------------------------------------------------------------- quiet run
-  // QUIET is the response time-out, else a fixed run. The count holds the quiet cycles before
-  // this one; the run completes when this cycle brings it to QUIET, or past it after the
-  // time-out was lowered. A run ends at QUIET (at most 2^QUIET_W - 1) at the latest, so the
-  // count stays below its maximum and the increment cannot wrap.
-  wire               w_dir_valid;
-  wire [QUIET_W-1:0] quiet_len;
-  wire [QUIET_W-1:0] quiet_inc;
-  wire               quiet_done;
+  // The sync wait ends at a quiet run of AW, W and B.
+  wire w_dir_valid;
+  wire quiet_done;
 
   assign w_dir_valid = cap_awvalid || cap_wvalid || cap_bvalid;
-  assign quiet_len = (resp_timeout != {`APRON_AXC_TIMEOUT_W{1'b0}}) ? resp_timeout : QUIET_DEFAULT;
-  assign quiet_inc = quiet_reg + QUIET_ONE;
-  assign quiet_done = !w_dir_valid && (quiet_inc >= quiet_len);
+
+  apron_axi_check_quiet u_quiet (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cap_aresetn (cap_aresetn),
+      .dir_valid   (w_dir_valid),
+      .sync_wait   (sync_wait_reg),
+      .resp_timeout(resp_timeout),
+      .quiet_done  (quiet_done)
+  );
 
   always @* begin
     count_next     = count_reg;
@@ -416,7 +412,6 @@ module apron_axi_check_wtrack #(
     data_pend_next = data_pend_reg;
     w_open_next    = w_open_reg;
     sync_wait_next = sync_wait_reg;
-    quiet_next     = QUIET_ZERO;
     if (!cap_aresetn) begin
       count_next     = COUNT_ZERO;
       addr_pos_next  = COUNT_ZERO;
@@ -430,8 +425,6 @@ module apron_axi_check_wtrack #(
       // The list and the pending counts stay empty; only the quiet run counts.
       if (quiet_done) begin
         sync_wait_next = 1'b0;
-      end else if (!w_dir_valid) begin
-        quiet_next = quiet_inc;
       end
     end else if (paused_reg) begin
       addr_pend_next = addr_pend_sum[PEND_W-1:0];
@@ -482,7 +475,6 @@ module apron_axi_check_wtrack #(
       data_pend_reg <= DATA_PEND_ZERO;
       w_open_reg    <= 1'b0;
       sync_wait_reg <= 1'b1;
-      quiet_reg     <= QUIET_ZERO;
     end else begin
       count_reg     <= count_next;
       addr_pos_reg  <= addr_pos_next;
@@ -492,7 +484,6 @@ module apron_axi_check_wtrack #(
       data_pend_reg <= data_pend_next;
       w_open_reg    <= w_open_next;
       sync_wait_reg <= sync_wait_next;
-      quiet_reg     <= quiet_next;
     end
   end
 
