@@ -203,7 +203,7 @@ bits     capture            update (1 = act; 0 = no change)
 
 * **BUSY_STICKY** is set by a BUS update with a read or write op that is not started
   (an access outstanding, or the link down) and by a RUNCTL update that is not sent
-  (the previous command not yet taken, or the link down).
+  (the command handshake still busy with the previous command, or the link down).
 * **BUS_ERR_STICKY** is set when an access completes with an error response (RESP[1] = 1).
 * **LINK_RESET** is set at every rising edge at which the tck side's link is in reset
   (see `Resets`_), so it reads 1 after every TAP reset and after every clk-side reset the
@@ -272,8 +272,9 @@ bits       capture (status)                     update (command)
 =========  ===================================  ==============================================
 
 * **Send.** At the edge that leaves Update-DR the command word (HALT, RESUME, STEP,
-  SET_MASK, CLEAR, TRIG_MASK, STEP_COUNT) is sent if the link is up and the previous
-  command has been taken by the clk side; otherwise it is dropped and BUSY_STICKY is set.
+  SET_MASK, CLEAR, TRIG_MASK, STEP_COUNT) is sent if the link is up and the command
+  handshake is idle (the previous command taken and the handshake back to idle, see
+  `Handshake timing`_); otherwise it is dropped and BUSY_STICKY is set.
   A command with no bit set is sent and does nothing.
 * **Status.** STATUS_VALID is 1 once a snapshot has arrived since the tck side's link
   came out of reset; while it is 0 every other field reads 0. The fields are those of
@@ -374,8 +375,9 @@ One access at a time. States IDLE, WRITE, READ, RESPOND.
 * In *E* + 1 (RESPOND) the master sends the response {data, resp} to the tck side: data =
   ``rdata`` for a read with ``rresp[1]`` = 0, else 0; resp = ``bresp`` or ``rresp``. OKAY
   and EXOKAY are successes; SLVERR and DECERR are errors, reported as RESP. The response
-  leaves at the edge ending *E* + 1 (later only if the response handshake is still busy,
-  which the one-access rule prevents); IDLE follows.
+  leaves at the edge ending *E* + 1 (later only if the response handshake is still
+  returning to zero after the previous response, possible only for an access started
+  within a few ``tck`` periods of the previous completion); IDLE follows.
 * There is no time-out: a slave that never answers leaves BUSY at 1 until ``rst_n``.
 * ``rst_n`` drops every valid and ready in the reset cycles and returns to IDLE.
 * **Link reset** on the clk side (any cause) while the master is in WRITE, READ or
@@ -399,19 +401,21 @@ synchronous, both flops take RESET_VALUE), ``bit_in``, ``bit_out``. A change of
 ``bit_in`` before destination edge *k*\ :sub:`1` shows on ``bit_out`` after edge
 *k*\ :sub:`1` + 1; *k*\ :sub:`1` is the first or, when that edge samples near the change,
 the second destination edge after the change. Used for the link's reset requests and
-echoes, and inside the handshake for its request and acknowledge toggles.
+echoes, and inside the handshake for its request and acknowledge.
 
-``apron_sync_handshake`` (parameter WIDTH): a toggle request/acknowledge handshake carrying
-a WIDTH-bit word.
+``apron_sync_handshake`` (parameter WIDTH): a four-phase (return-to-zero)
+request/acknowledge handshake carrying a WIDTH-bit word. Only a rising request asks for a
+take; the falling request and acknowledge return the handshake to idle.
 
 =================  ======  ========  =======================================================
 port               dir     domain    meaning
 =================  ======  ========  =======================================================
 ``src_clk``        in      src       source clock
 ``src_rst_n``      in      src       source reset (the source side's link reset)
-``src_send``       in      src       at this edge, if not busy: hold ``src_word``, toggle req
+``src_send``       in      src       at this edge, if not busy: hold ``src_word``, raise the
+                                     request
 ``src_word``       in      src       the word to send
-``src_busy``       out     src       a word is held and not yet acknowledged
+``src_busy``       out     src       the request or the synchronized acknowledge is high
 ``dst_clk``        in      dst       destination clock
 ``dst_rst_n``      in      dst       destination reset (the destination's link reset)
 ``dst_ready``      in      dst       the destination may take a word at this edge
@@ -419,37 +423,107 @@ port               dir     domain    meaning
 ``dst_word``       out     dst       register: the last word taken
 =================  ======  ========  =======================================================
 
-* The source holds the word in a register from the send edge until the acknowledge
-  returns; ``src_busy`` = (request toggle /= synchronized acknowledge toggle). A
-  ``src_send`` while busy is ignored (the users never do it).
-* The destination synchronizes the request toggle (``apron_sync_bit``); when it differs
-  from the destination's own toggle and ``dst_ready`` is 1, the edge loads ``dst_word``
-  from the held word, flips the destination toggle (which is the acknowledge, synchronized
-  back by an ``apron_sync_bit``), and sets ``dst_valid`` for the next cycle.
-* The held word is stable from at least two destination edges before the edge that loads
-  it until after that load: only a send out of reset loads it, and a send waits for the
-  acknowledge of the previous word or for the link to have reset both ends. The
-  constraints bound that path to one clk period (see `Constraints`_). Out of reset, a word
-  is taken exactly once.
-* **Reset.** The source's reset clears its request toggle and keeps the held word, which
-  is data held until acknowledged; the destination's reset clears its toggle, ``dst_word``
-  and ``dst_valid``. The link (below) holds both ends of every handshake in reset before
-  either leaves it, so the toggles agree after a reset; a reset of one end reaches the
-  other end through the link, a few of that end's edges later. A word in flight when a
-  reset begins is dropped whole, or, if its request toggle reaches the destination before
-  that reset does, taken whole as sent: the destination takes no word that no send loaded.
-  One race is left: a source reset that reverts a request toggle the destination has
-  already taken reaches the destination as a new request. The link's reset gets there
-  first only while both travel through synchronizers that settle on the same edge; if the
-  toggle's settles an edge earlier, the held word is taken a second time.
+The four phases, each seen by the other end through an ``apron_sync_bit``:
+
+#. **Send.** At a source edge with ``src_busy`` 0 and ``src_send`` 1 the source loads the
+   held word from ``src_word`` and raises the request. A ``src_send`` while busy is
+   ignored (the users never do it).
+#. **Take.** At a destination edge with the synchronized request high, the acknowledge
+   low and ``dst_ready`` 1, the destination loads ``dst_word`` from the held word, raises
+   the acknowledge and sets ``dst_valid`` for the next cycle.
+#. **Request low.** At the first source edge at which the synchronized acknowledge is
+   high, the source lowers the request.
+#. **Acknowledge low.** At the first destination edge at which the synchronized request
+   is low, the destination lowers the acknowledge, whatever ``dst_ready``.
+
+``src_busy`` = request or synchronized acknowledge: the next send waits until the
+acknowledge has been seen low. Between two takes the destination has seen the request
+low, and only a send raises it, so each send is taken at most once. The held word is
+stable from at least two destination edges before the edge that loads it until after that
+load: the take needs the request sampled high two edges earlier, the request rose at the
+send that loaded the word, and the next send needs the acknowledge of this take back low.
+The constraints bound that path to one clk period (see `Constraints`_). Out of reset, a
+word is taken exactly once.
+
+* **Reset.** The source's reset lowers the request (a return to zero, never a request)
+  and resets its acknowledge synchronizer to 1, so after the reset the source is busy
+  until it has seen the acknowledge low from the destination's present state. The held
+  word keeps its value through the reset: it is data held until acknowledged, and only a
+  send loads it. The destination's reset raises the acknowledge, resets its request
+  synchronizer to 1, and clears ``dst_word`` and ``dst_valid``: after its reset the
+  destination takes nothing until it has seen the request low, so a request that is high
+  when it leaves reset, which it may already have taken, is acknowledged without a take
+  and its word, in flight when the reset began, is dropped.
+* **The link's guarantee.** The handshake relies on one property of the link (see
+  `Resets`_): while either end is in reset, the other end's reset begins before the first
+  end leaves its own. The ends may leave reset in either order, some edges apart.
+
+Why no word is taken twice or torn, for any interleaving of the two resets with the four
+crossings at edge granularity (each synchronizer settling one or two edges after a
+change):
+
+* *No take twice* needs nothing of the link: a take needs the acknowledge low; after a
+  take and after a destination reset the acknowledge is high and falls only once the
+  destination has sampled the request low, after which a take needs a new rise of the
+  request, that is a new send. A source reset only lowers the request.
+* *No torn or stale word*: every send finds no older request that the destination can
+  still take. Without a source reset, the send needs the acknowledge seen low after it was
+  seen high for the previous request (taken, or dropped by a destination reset). After a
+  source reset, the acknowledge seen low was sampled after the reset, and the destination
+  has been reset since the source's reset began, so only a request raised after that
+  reset can be taken. So a take loads the word of the latest send, held stable since that
+  send; a take of the request in flight at a source reset happens while the source is
+  still in reset, when no send can change the held word.
+* *No hang*: from every state the phases move on, and a reset only moves the handshake
+  into one of them: request high, acknowledge low: take (once ``dst_ready``); both high:
+  request low; request low, acknowledge high: acknowledge low; both low: idle. While the
+  destination is in reset the acknowledge stays high, so the source sends nothing into a
+  destination in reset.
+
+A word in flight at the first edge of a reset, by how far the destination had got with
+it at that edge (its request not yet sampled high, sampled high but not taken, or taken)
+and by which end is reset first (the other end follows within that reset, as the link
+guarantees):
+
+==================  ==========================================  ======================
+at the first edge   source reset first                          destination reset first
+==================  ==========================================  ======================
+not sampled         dropped: the request falls before the       dropped: the
+                    destination samples it high (else as the    acknowledge is high
+                    next line)                                  from the reset
+sampled, not taken  taken whole if the destination takes it     dropped
+                    before its own reset begins (the source is
+                    still in reset), else dropped
+taken               taken once: the falling request and the     taken once
+                    destination's reset lead only to idle
+==================  ==========================================  ======================
+
+A send in the edges between a destination reset and the source's own (the source has not
+yet seen the raised acknowledge) is dropped the same way. Whether a synchronizer settles
+one edge or two after a change only moves a case from one line to the next; each line
+ends idle, with the word taken once or not at all, and no word taken that no send loaded.
 
 Handshake timing
 ----------------
 
-With the send at source edge *e*: the destination loads the word at its third or fourth
-edge after *e*, and ``dst_valid`` is high in the following cycle, *D*, so the user acts at
-the fourth or fifth destination edge after *e*. ``src_busy`` falls after the second or
-third source edge after the loading edge; the next send can happen at the following edge.
+With the send at source edge *e*:
+
+* the destination loads the word (phase 2) at its third or fourth edge after *e*, and
+  ``dst_valid`` is high in the following cycle, *D*, so the user acts at the fourth or
+  fifth destination edge after *e*;
+* the source lowers the request at its third or fourth edge after the loading edge;
+* the destination lowers the acknowledge at its third or fourth edge after that;
+* ``src_busy`` falls after the second or third source edge after that, and the next send
+  can happen at the following edge.
+
+Each of the four phases takes three or four edges of the clock that sees it. At TCK =
+clk / 4 a handshake accepts a new send within 10 ``tck`` periods of the previous one, in
+either direction.
+
+After its own reset the source is busy until its acknowledge synchronizer has sampled the
+acknowledge low: ``src_busy`` falls after the second source edge out of reset at the
+earliest, later while the destination holds the acknowledge high (during its reset and up
+to its third edge out of it, when it has sampled the request low).
 
 ==============================  =============  ============================================
 handshake                       width          word
@@ -466,9 +540,16 @@ status, clk to tck              66             {HALT_CYCLE[31:0], STEP_REMAINING
 The status source sends a snapshot whenever it is not busy and its link is up: the word
 holds the run-control registers' values in the cycle of the send (the ``halted`` pin in
 that cycle). Snapshots arrive in order; a change of the run-control state appears in
-RUNCTL captures within 11 ``tck`` periods (TCK at most clk / 4). The request destination is
-ready only in the master's IDLE in a cycle with no request presented; the others are
-always ready.
+RUNCTL captures within 16 ``tck`` periods (TCK at most clk / 4): a snapshot sent just
+before the change is loaded within 4 periods, the next send follows within 6 more, its
+load within 4 more, and a capture shows it within 2. The request
+destination is ready only in the master's IDLE in a cycle with no request presented; the
+others are always ready.
+
+The BUS request handshake may still be returning to zero when the response arrives: with
+a slave that answers at once, a start up to 5 ``tck`` edges after BUSY has fallen can
+find it busy and is refused (BUSY_STICKY). A start at the end of a full BUS scan whose
+capture read DONE never meets it.
 
 Resets
 ======
@@ -486,12 +567,23 @@ logic only; the other side sees it through the *link*:
   are held in reset. So after a reset of either side, both sides' handshake ends are
   reset, and neither comes out until the request has gone round: the other side comes
   out when it no longer sees the request, the side that was reset only once its echo has
-  fallen, a few of its own edges later.
+  fallen, a few of its own edges later. Hence the one property the handshakes rely on:
+  while either side is in link reset, the other side's link reset begins before the
+  first side leaves its own (see `Clock-domain crossings`_).
 * **No word lost or duplicated** once both sides are out of the link reset: every word
   sent after that is taken exactly once. A word in flight when a link reset begins is
-  dropped or taken as sent (see `Clock-domain crossings`_). So a BUS access whose request
-  was taken is performed; it completes with the slave's response if that response reaches
-  the tck side before the link reset does, else it is cut and its response discarded.
+  dropped whole or taken whole as sent, never taken twice, and no word is taken that no
+  send loaded (see `Clock-domain crossings`_). So a BUS access whose request was taken is
+  performed once; it completes with the slave's response if that response reaches the tck
+  side before the link reset does, else it is cut and its response discarded.
+* **Handshakes after a link reset.** Each handshake source is busy after its link reset
+  until it has seen its destination's acknowledge low (see `Handshake timing`_). With
+  TCK at most clk / 4, the BUS request and RUNCTL command handshakes accept a send from
+  the third ``tck`` edge after the tck side leaves the link reset (LINK_UP 1), or from the
+  fourth after a clk-side reset, which lets the tck side out first; an update before that
+  is refused (BUSY_STICKY). An update in a scan after the capture that read LINK_UP 1 never
+  meets it. The first status snapshot reaches RUNCTL captures within 10 ``tck`` periods
+  after the tck side leaves the link reset.
 * **Duration.** The link needs both clocks to come up. With both running and TCK at most
   clk / 4, LINK_UP reads 1 in captures from 16 ``tck`` periods after the last reset edge
   of either side. With ``tck`` stopped the clk side stays in link reset after ``rst_n``;
@@ -549,13 +641,14 @@ apron_jtag_link         both        out: ``lr_tck`` (tck side link reset), ``lr_
 apron_jtag_axil_master  clk         request destination, response source, ``m_axil_*``, ``lr_clk``
 apron_jtag_runctl       clk         command destination, status source, core pins, ``trig_in``
 apron_sync_bit          dst         two-flop bit synchronizer
-apron_sync_handshake    both        toggle request/acknowledge handshake with its held word
+apron_sync_handshake    both        four-phase request/acknowledge handshake, held word
 ======================  ==========  ================================================================
 
-Bound checkers: ``sva/apron_sync_handshake_sva.sv`` (held word stable while busy, no send
-while busy accepted, the word taken equal to the held one and to the latest word a send
-loaded, through any reset, no loaded word taken twice, ``dst_valid`` one cycle per taken
-word), ``sva/apron_jtag_tap_sva.sv`` (the state table, five TMS-high edges to
+Bound checkers: ``sva/apron_sync_handshake_sva.sv`` (the four phases in order on each
+side, busy and the acknowledge high after a reset, held word stable while busy and for two
+destination edges before a take, no send while busy accepted, the word taken equal to the
+held one and to the latest word a send loaded, through any reset, no loaded word taken
+twice, ``dst_valid`` one cycle per taken word), ``sva/apron_jtag_tap_sva.sv`` (the state table, five TMS-high edges to
 Test-Logic-Reset, IR = IDCODE after a reset, ``tdo_en`` only in shift states, ``tdo`` 0
 when not enabled), ``sva/apron_jtag_runctl_sva.sv`` (never both requests, each held until
 its answer, a trigger halting in the next cycle) and ``sva/apron_jtag_axil_master_sva.sv``

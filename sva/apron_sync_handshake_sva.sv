@@ -1,7 +1,7 @@
-// Bound checker of apron_sync_handshake: the held word is stable while its request is
-// pending, the request toggles only on an accepted send, and the destination takes each
-// word once, equal to the held word and, through any reset of either side, to the latest
-// word a send loaded, announcing it with a one-cycle dst_valid.
+// Bound checker of apron_sync_handshake: the four phases in order on each side, both ends'
+// reset states, the held word stable while busy and for two destination edges before a take,
+// and the destination taking each word once, equal to the held word and, through any reset of
+// either side, to the latest word a send loaded, announcing it with a one-cycle dst_valid.
 module apron_sync_handshake_sva #(
     parameter integer WIDTH = 8
 ) (
@@ -11,11 +11,12 @@ module apron_sync_handshake_sva #(
     input wire             send_now,
     input wire [WIDTH-1:0] src_word,
     input wire             req_reg,
+    input wire             ack_sync,
     input wire [WIDTH-1:0] held_reg,
     input wire             dst_clk,
     input wire             dst_rst_n,
     input wire             take_now,
-    input wire             seen_reg,
+    input wire             ack_reg,
     input wire             req_sync,
     input wire             dst_valid,
     input wire [WIDTH-1:0] dst_word
@@ -29,23 +30,64 @@ module apron_sync_handshake_sva #(
   wire src_off = !src_rst_n || !src_was_reset;
   wire dst_off = !dst_rst_n || !dst_was_reset;
 
-  a_held_word_stable :
-  assert property (@(posedge src_clk) disable iff (src_off) src_busy |=> $stable(held_reg))
-  else $error("sync_handshake: held word changed while its request was pending");
-
-  a_request_only_on_send :
-  assert property (@(posedge src_clk) disable iff (src_off) !send_now |=> $stable(req_reg))
-  else $error("sync_handshake: request toggled without a send");
+  // ---------------------------------------------------------------- source phases
+  a_busy_is_request_or_ack :
+  assert property (@(posedge src_clk) disable iff (src_off) src_busy == (req_reg || ack_sync))
+  else
+    $error(
+        "sync_handshake: src_busy %b with request %b, acknowledge %b", src_busy, req_reg, ack_sync
+    );
 
   a_no_send_while_busy :
   assert property (@(posedge src_clk) disable iff (src_off) send_now |-> !src_busy)
   else $error("sync_handshake: send accepted while busy");
 
-  // A take happens only on a new toggle, so the word taken is the one held for it.
-  a_take_only_new :
-  assert property (@(posedge dst_clk) disable iff (dst_off) take_now |-> req_sync != seen_reg)
-  else $error("sync_handshake: take without a new request");
+  a_request_rises_only_on_send :
+  assert property (@(posedge src_clk) disable iff (src_off) !send_now |=> !$rose(req_reg))
+  else $error("sync_handshake: request raised without a send");
 
+  // The request falls only once its acknowledge is seen, or by the source's reset.
+  a_request_held_until_ack :
+  assert property (@(posedge src_clk) disable iff (src_off) req_reg && !ack_sync |=> req_reg)
+  else $error("sync_handshake: request lowered before its acknowledge");
+
+  a_request_low_after_ack :
+  assert property (@(posedge src_clk) disable iff (src_off) req_reg && ack_sync |=> !req_reg)
+  else $error("sync_handshake: request kept high after its acknowledge");
+
+  // After its reset the source waits for the acknowledge seen low, never the reset value.
+  a_source_busy_out_of_reset :
+  assert property (@(posedge src_clk) disable iff (!src_was_reset) !src_rst_n |=>
+      src_busy && !req_reg)
+  else $error("sync_handshake: source not busy, or request high, after its reset");
+
+  a_held_word_stable :
+  assert property (@(posedge src_clk) disable iff (src_off) src_busy |=> $stable(held_reg))
+  else $error("sync_handshake: held word changed while busy");
+
+  // ---------------------------------------------------------------- destination phases
+  a_take_on_request_with_ack_low :
+  assert property (@(posedge dst_clk) disable iff (dst_off) take_now |-> req_sync && !ack_reg)
+  else $error("sync_handshake: take without a request, or with the acknowledge high");
+
+  a_ack_rises_only_on_take :
+  assert property (@(posedge dst_clk) disable iff (dst_off) !take_now |=> !$rose(ack_reg))
+  else $error("sync_handshake: acknowledge raised without a take");
+
+  a_ack_held_until_request_low :
+  assert property (@(posedge dst_clk) disable iff (dst_off) ack_reg && req_sync |=> ack_reg)
+  else $error("sync_handshake: acknowledge lowered while the request is high");
+
+  a_ack_low_after_request_low :
+  assert property (@(posedge dst_clk) disable iff (dst_off) ack_reg && !req_sync |=> !ack_reg)
+  else $error("sync_handshake: acknowledge kept high after the request fell");
+
+  // A destination leaving reset takes nothing until it has seen the request low.
+  a_ack_high_out_of_reset :
+  assert property (@(posedge dst_clk) disable iff (!dst_was_reset) !dst_rst_n |=> ack_reg)
+  else $error("sync_handshake: acknowledge low after a destination reset");
+
+  // ---------------------------------------------------------------- the words
   a_taken_word_is_held :
   assert property (@(posedge dst_clk) disable iff (dst_off || !src_was_reset) take_now |=> dst_word == $past(
       held_reg
@@ -64,6 +106,16 @@ module apron_sync_handshake_sva #(
     end
   end
   always @(posedge dst_clk) if (dst_rst_n && take_now) taken_load <= loads;
+
+  // The load count at the last two destination edges: a take loads a word that no send has
+  // changed since two destination edges before it, which the word path's timing bound needs.
+  int unsigned loads_seen[2] = '{0, 0};
+  always @(posedge dst_clk) loads_seen <= '{loads, loads_seen[0]};
+
+  a_held_word_settled_before_take :
+  assert property (@(posedge dst_clk) disable iff (dst_off || !src_was_reset) take_now |->
+      loads_seen[1] == loads)
+  else $error("sync_handshake: held word loaded less than two destination edges before a take");
 
   // A word taken was loaded by a send, is the latest one, and was not taken before: a reset
   // of either side drops a word in flight or lets it through as sent, never a reset value.
