@@ -93,3 +93,26 @@ $(foreach seed,42 43,$(eval $(call jtag_long_test,wide_$(seed),\
 jtag: $(filter $(RESULTS)/jtag/%,$(TEST_RESULTS))
 jtag-long: JTAG_TIMEOUT = 3000
 jtag-long: $(JTAG_LONG_RESULTS)
+
+# The handshake's two-clock proof (formal/jtag/sync_handshake.sby), outside `make formal` until
+# the JTAG block joins it: make formal-sync-handshake. Each task's verdict in
+# $(BUILD)/formal/sync_handshake.verdict; the target fails unless each prove task is PROVEN and
+# the cover task reaches every cover.
+JTAG_FORMAL_PREFIX := $(abspath $(BUILD))/formal/sync_handshake
+
+.PHONY: formal-sync-handshake
+formal-sync-handshake:
+	@mkdir -p $(dir $(JTAG_FORMAL_PREFIX)); prefix=$(JTAG_FORMAL_PREFIX); verdict=$$prefix.verdict; \
+	rm -rf $${prefix}_* $$verdict; \
+	( cd formal/jtag && TMPDIR=/tmp $(SBY) -f -j 2 --prefix $$prefix sync_handshake.sby ) > $$prefix.log 2>&1; rc=$$?; \
+	for task in $$(cd formal/jtag && $(SBY) --dumptasks sync_handshake.sby); do \
+	  workdir=$${prefix}_$$task; status=MISSING; \
+	  [ -s $$workdir/status ] && status=$$(cut -d' ' -f1 $$workdir/status); \
+	  mode=$$(awk '$$1 == "mode" {print $$2; exit}' $$workdir/config.sby 2>/dev/null); \
+	  failed=$$(grep -ho 'failed assertion [^ ]*' $$workdir/logfile.txt 2>/dev/null | head -1); \
+	  if [ "$$status" = PASS ] && [ "$$mode" = prove ]; then echo "PROVEN sync_handshake $$task"; \
+	  elif [ "$$status" = PASS ] && [ "$$mode" = cover ]; then echo "COVERED sync_handshake $$task"; \
+	  else echo "FAILED: sync_handshake $$task ($$status, mode $$mode$${failed:+, $$failed}) log: $$workdir/logfile.txt"; fi; \
+	done > $$verdict; \
+	[ $$rc -eq 0 ] || echo "FAILED: sync_handshake (sby exit $$rc) log: $$prefix.log" >> $$verdict; \
+	cat $$verdict; ! grep -q '^FAILED' $$verdict

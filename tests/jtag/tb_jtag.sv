@@ -396,6 +396,9 @@ module tb_jtag;
   // link windows: up to these tck edge counts the link may still be down, and the status view
   // may still be invalid
   longint link_settle_index = 0, status_settle_index = 0;
+  // The first status snapshot reaches RUNCTL captures within 10 tck periods after the tck side
+  // leaves the link reset ("Resets"), plus three edges of margin.
+  localparam int StatusSettleEdges = 10 + 3;
   // status view: entries of the clk-side history already shown (snapshots arrive in order)
   int status_floor = 0;
   bit status_valid_seen = 1'b0;
@@ -490,7 +493,7 @@ module tb_jtag;
     race_pending = 1'b0;
     status_old_end = status_old_floor;
     link_settle_index = index + 17;
-    status_settle_index = index + 17 + 14;
+    status_settle_index = index + 17 + StatusSettleEdges;
     status_valid_seen = 1'b0;
     foreach (access_queue[entry]) access_queue[entry].optional = 1'b1;
     foreach (command_queue[entry]) command_queue[entry].optional = 1'b1;
@@ -577,9 +580,12 @@ module tb_jtag;
       n_unmasked_run_cycles = 0;  // the first cycle after a reset starts a new entry
 
   // Does the RUNCTL capture at edge `index` (time `at`) match a snapshot the window allows?
+  // A change of the run-control state appears in captures within 16 tck periods ("Handshake
+  // timing"), counted as tck edges, plus two edges of margin.
+  localparam int StatusWindowEdges = 16 + 2;
   function automatic bit runctl_match(bit [MaxScan-1:0] captured, longint index, time at,
                                       output status_t matched, output bit valid);
-    time oldest = (index > 12) ? tck_times[index-13] : 0;
+    time oldest = (index >= StatusWindowEdges) ? tck_times[index-StatusWindowEdges] : 0;
     longint capture_edges, cut_edges;
     valid   = captured[3];
     matched = '0;
@@ -973,7 +979,7 @@ module tb_jtag;
       foreach (access_queue[entry]) access_queue[entry].optional = 1'b1;
       // the tck side sees the link go down within its window
       link_settle_index = edges_until(tck_times, $time) + 17;
-      status_settle_index = link_settle_index + 14;
+      status_settle_index = link_settle_index + StatusSettleEdges;
       status_valid_seen = 1'b0;
       status_floor = status_history.size();
       force_push = 1'b1;

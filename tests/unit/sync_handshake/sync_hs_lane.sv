@@ -2,8 +2,9 @@
 // sender (a new src_word every cycle, sends while busy now and then, which must be ignored), a
 // destination with random dst_ready, and the checks of the specification's "Clock-domain
 // crossings" section: every word sent taken exactly once, whole and in order, the load edge and
-// the fall of src_busy within their edge counts, dst_word changing only with dst_valid. Resets
-// come as the link gives them: the destination first, then the source, both held, both released.
+// the fall of src_busy within the edge counts of "Handshake timing", src_busy high up to the
+// second source edge out of reset, dst_word changing only with dst_valid. Resets come as the
+// link gives them: the destination first, then the source, both held, both released.
 module sync_hs_lane #(
     parameter int WIDTH = 34,
     parameter int SEED  = 1
@@ -18,6 +19,19 @@ module sync_hs_lane #(
   localparam int SeqRunning = 0;
   localparam int SeqDst = 1;
   localparam int SeqBoth = 2;
+  // "Handshake timing": the source lowers the request at its third or fourth edge after the
+  // loading edge, the destination lowers the acknowledge at its third or fourth edge after
+  // that, and src_busy falls after the second or third source edge after that. Out of its
+  // reset the source is busy up to its second edge at the earliest.
+  localparam int RequestLowFirst = 3;
+  localparam int RequestLowLast = 4;
+  localparam int AckLowFirst = 3;
+  localparam int AckLowLast = 4;
+  localparam int BusyFallFirst = 2;
+  localparam int BusyFallLast = 3;
+  localparam int BusyAfterResetEdges = 2;
+  localparam int EdgeHistory = 256;
+  localparam time NotYet = '1;
 
   logic             src_rst_n = 1'b0;
   logic             src_send = 1'b0;
@@ -53,15 +67,17 @@ module sync_hs_lane #(
   int seq = SeqBoth;
   int src_rst_count = 0, dst_rst_count = 0;
   time src_edge_times[$];
+  time dst_edge_times[$];
   longint src_edges = 0, dst_edges = 0;
+  int src_out_edges = 0;  // source edges out of reset since the last reset
   time last_dst_rise = 0;
   // load-latency check of the newest send
   longint send_dst_edges;
   bit ready_all_along = 1'b0;
-  // busy-fall check: the source edge index of the load edge (known at the destination's next
-  // falling edge) and of the fall of src_busy (known at the source's next falling edge)
+  // busy-fall check: the time of the loading edge (known at the destination's next falling
+  // edge) and of the source edge after which src_busy fell (known at the source's next one)
   bit load_known = 1'b0, fall_known = 1'b0;
-  longint load_src_index, fall_src_index;
+  time load_time, fall_time;
   bit busy_before = 1'b0;
   logic [WIDTH-1:0] last_dst_word;
   bit last_dst_known = 1'b0;
@@ -79,16 +95,42 @@ module sync_hs_lane #(
     foreach (n_busy_lat[index]) n_busy_lat[index] = 0;
   end
 
-  // src_busy falls after the 2nd or 3rd source edge after the loading edge.
+  // The time of the count-th source (destination) edge strictly after `after`, NotYet if it
+  // has not come: an edge at the same time as a change samples the value before it.
+  function automatic time src_edge_after(time after, int count);
+    int seen = 0;
+    foreach (src_edge_times[index]) begin
+      if (src_edge_times[index] > after) seen++;
+      if (seen == count) return src_edge_times[index];
+    end
+    return NotYet;
+  endfunction
+  function automatic time dst_edge_after(time after, int count);
+    int seen = 0;
+    foreach (dst_edge_times[index]) begin
+      if (dst_edge_times[index] > after) seen++;
+      if (seen == count) return dst_edge_times[index];
+    end
+    return NotYet;
+  endfunction
+
+  // The request and acknowledge falls are inside the handshake, so the fall of src_busy is
+  // bounded through the earliest and the latest edge each phase may take.
   function automatic void check_busy_fall();
     if (load_known && fall_known) begin
-      longint edges_after = fall_src_index - load_src_index;
+      time earliest = src_edge_after(
+          dst_edge_after(src_edge_after(load_time, RequestLowFirst), AckLowFirst), BusyFallFirst
+      );
+      time latest = src_edge_after(
+          dst_edge_after(src_edge_after(load_time, RequestLowLast), AckLowLast), BusyFallLast
+      );
       load_known = 1'b0;
       fall_known = 1'b0;
-      if (edges_after < 2 || edges_after > 3) begin
+      if (fall_time < earliest || fall_time > latest) begin
         errors++;
-        $display("ERROR %0t: src_busy fell %0d source edges after the load", $time, edges_after);
-      end else n_busy_lat[edges_after]++;
+        $display("ERROR %0t: src_busy fell at %0t, after a load at %0t: expected from %0t to %0t",
+                 $time, fall_time, load_time, earliest, latest);
+      end else n_busy_lat[(fall_time==earliest)?0 : (fall_time==latest)?2 : 1]++;
     end
   endfunction
 
@@ -96,7 +138,9 @@ module sync_hs_lane #(
   always @(posedge src_clk) begin
     src_edges++;
     src_edge_times.push_back($time);
-    if (src_edge_times.size() > 32) void'(src_edge_times.pop_front());
+    if (src_edge_times.size() > EdgeHistory) void'(src_edge_times.pop_front());
+    if (src_rst_n) src_out_edges++;
+    else src_out_edges = 0;
     // A word sent after the destination has gone into reset is dropped by the reset.
     if (src_rst_n && src_send && seq == SeqRunning) begin
       if (!src_busy) begin
@@ -110,9 +154,13 @@ module sync_hs_lane #(
   end
 
   always @(negedge src_clk) begin
-    if (src_rst_n && busy_before && !src_busy && seq == SeqRunning) begin
+    if (src_rst_n && src_out_edges < BusyAfterResetEdges && !src_busy) begin
+      errors++;
+      $display("ERROR %0t: src_busy low after %0d source edges out of reset", $time, src_out_edges);
+    end
+    if (src_rst_n && load_known && busy_before && !src_busy && seq == SeqRunning) begin
       fall_known = 1'b1;
-      fall_src_index = src_edges;
+      fall_time  = src_edge_times[$];
     end
     busy_before = src_busy && src_rst_n;
     check_busy_fall();
@@ -135,6 +183,8 @@ module sync_hs_lane #(
   always @(posedge dst_clk) begin
     dst_edges++;
     last_dst_rise = $time;
+    dst_edge_times.push_back($time);
+    if (dst_edge_times.size() > EdgeHistory) void'(dst_edge_times.pop_front());
   end
 
   always @(negedge dst_clk) begin
@@ -158,9 +208,7 @@ module sync_hs_lane #(
                      edges_after);
           end else n_lat[edges_after]++;
         end
-        // the source edges up to the loading edge
-        load_src_index = src_edges;
-        foreach (src_edge_times[index]) if (src_edge_times[index] > last_dst_rise) load_src_index--;
+        load_time  = last_dst_rise;
         load_known = 1'b1;
         check_busy_fall();
       end

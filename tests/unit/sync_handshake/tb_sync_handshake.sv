@@ -108,13 +108,15 @@ module tb_sync_handshake;
                u_lane_ba.expected.size());
     end
     $display(
-        "lane a->b: %0d sent, %0d taken, %0d sends while busy, %0d resets, load at edge 3/4: %0d/%0d, busy fall 2/3: %0d/%0d",
+        "lane a->b: %0d sent, %0d taken, %0d sends while busy, %0d resets, load at edge 3/4: %0d/%0d, busy fall earliest/between/latest: %0d/%0d/%0d",
         u_lane_ab.n_sent, u_lane_ab.n_taken, u_lane_ab.n_ignored_sends, u_lane_ab.n_resets,
-        u_lane_ab.n_lat[3], u_lane_ab.n_lat[4], u_lane_ab.n_busy_lat[2], u_lane_ab.n_busy_lat[3]);
+        u_lane_ab.n_lat[3], u_lane_ab.n_lat[4], u_lane_ab.n_busy_lat[0], u_lane_ab.n_busy_lat[1],
+        u_lane_ab.n_busy_lat[2]);
     $display(
-        "lane b->a: %0d sent, %0d taken, %0d sends while busy, %0d resets, load at edge 3/4: %0d/%0d, busy fall 2/3: %0d/%0d",
+        "lane b->a: %0d sent, %0d taken, %0d sends while busy, %0d resets, load at edge 3/4: %0d/%0d, busy fall earliest/between/latest: %0d/%0d/%0d",
         u_lane_ba.n_sent, u_lane_ba.n_taken, u_lane_ba.n_ignored_sends, u_lane_ba.n_resets,
-        u_lane_ba.n_lat[3], u_lane_ba.n_lat[4], u_lane_ba.n_busy_lat[2], u_lane_ba.n_busy_lat[3]);
+        u_lane_ba.n_lat[3], u_lane_ba.n_lat[4], u_lane_ba.n_busy_lat[0], u_lane_ba.n_busy_lat[1],
+        u_lane_ba.n_busy_lat[2]);
     $display("bit synchronizers: %0d and %0d changes, shown after 2/3 edges: %0d/%0d and %0d/%0d",
              u_bit_ab.n_changes, u_bit_ba.n_changes, u_bit_ab.n_lat[2], u_bit_ab.n_lat[3],
              u_bit_ba.n_lat[2], u_bit_ba.n_lat[3]);
