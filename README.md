@@ -88,7 +88,7 @@ The test command:
   test, the model self-test and the detection table; each writes
   `build/results/<name>.result` and a log in `build/logs/`. The closing line is
   `N passed, N failed`; a failing test listed in `tests/known_failures.txt` is reported,
-  not counted (two are listed today, see Known issues). Use `make -j$(nproc) test`.
+  not counted (none is listed today). Use `make -j$(nproc) test`.
 - `make coverage`: merges the coverage file that every simulation of `make test` writes
   (it builds nothing of its own) and fails below 90% of the lines or branches of `rtl/`
   (exclusions, each with its reason, in `coverage/exclusions.txt`; none today), on any
@@ -412,8 +412,8 @@ that measured them.
   time, SLVERR and DECERR reported) and the run control (`halt_req` held until `halted`,
   `resume_req` held until it falls, step N by counting `exec_fire` without `exec_kill`,
   halt on any unmasked `trig_in` in the next clk cycle) on `clk`. Only the two
-  synchronizer wrappers cross: a two-flop bit synchronizer and a toggle
-  request/acknowledge handshake whose word is held until acknowledged.
+  synchronizer wrappers cross: a two-flop bit synchronizer and a four-phase
+  (return-to-zero) request/acknowledge handshake whose word is held until acknowledged.
 - Tests (`jtag/*`, `unit/jtag_tap/table`, `unit/jtag_runctl/n8`,
   `unit/sync_handshake/ratios`): a bit-banged JTAG driver at random TCK-to-clk ratios and
   phases (TCK from clk/2, beyond the specification's clk/4, to slower) against a
@@ -430,8 +430,15 @@ that measured them.
   with the slave's own response and data, and a RUNCTL capture never shows a status
   snapshot that was not sent; the handshake's source keeps its held word through its
   reset. The wrapper alone under resets of either side at every offset
-  (`unit/sync_handshake/resets_*`), with a link of two or three edges, fails in the
-  three-edge case (see Known issues).
+  (`unit/sync_handshake/resets_*`), with a link of two or three edges: no word taken
+  twice, torn or never sent.
+- Proof outside `make formal` (`make formal-sync-handshake`, SymbiYosys with two free
+  clocks, WIDTH 4, each synchronizer's first flop free to settle one edge late): under the
+  link's guarantee of the specification ("Clock-domain crossings"), the handshake takes no
+  word twice, none that no send loaded, in send order, with the specification's edge
+  counts (proven, abc pdr), also behind a model of the link whose resets are spaced by the
+  link's settling (proven); the covers of the timing corners and reset outcomes are
+  reached. Its task `link`, the link model with free resets, fails (see Known issues).
 - Measured by `make test`: halt on trigger 1 clk cycle from `trig_in` to `halt_req` in
   every trigger halt of every run.
 
@@ -462,16 +469,15 @@ that measured them.
 
 ## Known issues
 
-Each failing test stays in the suite and is listed in `tests/known_failures.txt` too; two
-are listed today.
+Each failing test stays in the suite and is listed in `tests/known_failures.txt` too; none
+is listed today.
 
-- `unit/sync_handshake/resets_seed29` and `resets_seed71` fail: a source-side reset that
-  reverts a request toggle the destination has already taken reaches the destination as
-  a new request, and the held word is taken a second time, when the reset's own way
-  through the link takes one destination edge more than the toggle's (a synchronizer
-  settling an edge later; the specification's link allows it, the RTL simulation never
-  shows it, as both paths have two flops). Closing it needs a change to the handshake's
-  protocol (a four-phase handshake, or a longer toggle path than the reset's).
+- The JTAG link's reset exchange does not always give the guarantee the handshakes rely
+  on (each side's link reset begins before the other side leaves its own): with a second
+  own reset of one side a few edges after its first request cleared, a stale echo clears
+  the new request early, and the other side may see no reset; a word can then be dropped
+  with both sides out of reset (`make formal-sync-handshake`, task `link`, on a model of
+  the specification's link). Simulation has not shown it.
 - The AXI4 checker after a reset of its own alone, or after a paused count left its
   range, waits for a port-reset cycle or a quiet run of QUIET cycles (RESP_TIMEOUT, or 256
   with the time-outs off) before it tracks again; the specification lists what a quiet
