@@ -119,3 +119,26 @@ axi-check-figures:
 
 axi-check-long: $(AXI_CHECK_LONG_RESULTS)
 	@for result in $^; do echo "$$(cut -d' ' -f1 $$result) $${result#$(RESULTS)/}"; done
+
+# ---- per parameter set: the sync wait's corners. A quiet run broken in its last cycle by one
+# VALID of one channel (QUIET 256 and 37); QUIET 1, RESP_TIMEOUT raised in a run, reporting off
+# in a run; QUIET 65,535; the exact cycles of STATUS and of the first judged beat; port and
+# checker resets across the modes; rules judged in the wait with their capture; statistics;
+# transactions across the checker's reset (the known limits); random traffic with quiet runs.
+# $(call axi_check_sync_corner_tests,config,seed digit,random cycles,list)
+define axi_check_sync_corner_tests
+$(eval $(call axi_check_test,$(1),sync_one_channel,+test=sync_one_channel +seed=$(2)14,$(4)))
+$(eval $(call axi_check_test,$(1),sync_one_channel_rt,+test=sync_one_channel +seed=$(2)15 +resp_timeout=37,$(4)))
+$(eval $(call axi_check_test,$(1),sync_quiet_len,+test=sync_quiet_len +seed=$(2)16,$(4)))
+$(eval $(call axi_check_test,$(1),sync_quiet_max,+test=sync_quiet_max +seed=$(2)17,$(4)))
+$(eval $(call axi_check_test,$(1),sync_status_edges,+test=sync_status_edges +seed=$(2)18,$(4)))
+$(eval $(call axi_check_test,$(1),sync_port_reset,+test=sync_port_reset +seed=$(2)19,$(4)))
+$(eval $(call axi_check_test,$(1),sync_judged,+test=sync_judged +seed=$(2)20,$(4)))
+$(eval $(call axi_check_test,$(1),sync_stats,+test=sync_stats +seed=$(2)21,$(4)))
+$(eval $(call axi_check_test,$(1),sync_known_limits,+test=sync_known_limits +seed=$(2)22,$(4)))
+$(eval $(call axi_check_test,$(1),sync_random,+test=sync_random +seed=$(2)23 +txns=$(3),$(4)))
+endef
+$(eval $(call axi_check_sync_corner_tests,a32_d32_i1_m1,1,100000,TEST_RESULTS))
+$(eval $(call axi_check_sync_corner_tests,a64_d128_i8_m16,2,100000,TEST_RESULTS))
+$(eval $(call axi_check_sync_corner_tests,a64_d64_i4_w1r16,3,1000000,AXI_CHECK_LONG_RESULTS))
+$(eval $(call axi_check_sync_corner_tests,a32_d64_i4_m4,4,1000000,AXI_CHECK_LONG_RESULTS))

@@ -200,6 +200,9 @@ module tb_axi_check;
   bit ref_only = 1'b0;  // the reference alone (a bench check without the checker's answers)
   longint first_pulse = -1;
   bit last_wr_err, last_rd_err;
+  pins_t sched_pins[longint];  // directed pins planned for a bench cycle, taken before directed_pins
+  longint rd_cycle[int];  // tag -> the cycle in which the register read was performed
+  longint n_sync_apart = 0;  // cycles in which one direction alone left the sync wait
 
   function automatic void fail(input string what, input string detail = "");
     errors++;
@@ -393,6 +396,10 @@ module tb_axi_check;
       slave.error = "";
       pd = p;
       if (corrupt_rate > 0 && rng.below(1000) < corrupt_rate) corrupt(pd);
+    end else if (sched_pins.exists(cyc)) begin
+      // pins planned for this very cycle (the sync-wait tests' exact edges)
+      pd = sched_pins[cyc];
+      sched_pins.delete(cyc);
     end else pd = directed_pins;
     pd = trim(pd);
     apply_pins(pd);
@@ -454,6 +461,7 @@ module tb_axi_check;
     ref_model.step(!rst_now, pd, ev, wr_err, rd_data, rd_err);
     if (ev.wr_perform) last_wr_err = wr_err;
     if (ev.rd_perform) last_rd_err = rd_err;
+    if (ev.rd_perform) rd_cycle[ev.rd_tag] = cyc;
     if (!rst_now) begin
       if (ev.wr_perform) begin
         exp_b_err.push_back(wr_err);
@@ -473,6 +481,7 @@ module tb_axi_check;
       if (ref_model.last.r_sync_quiet) n_r_sync_quiet++;
       if (ref_model.last.w_pending_out) n_w_pending_out++;
       if (ref_model.last.r_pending_out) n_r_pending_out++;
+      if (ref_model.last.w_sync_end != ref_model.last.r_sync_end) n_sync_apart++;
     end else begin
       // the checker's reset takes its bus slave too
       lite.reset();
@@ -1864,6 +1873,874 @@ module tb_axi_check;
     read_everything();
   endtask
 
+  // ------------------------------------------------------------------ sync wait: corner cases
+  // Directed edges of the sync wait: pins planned for exact bench cycles (pins driven in bench
+  // cycle n are judged in capture cycle n + 1; a register read performed in cycle n returns the
+  // values at the start of capture cycle n). After a VALID in the pins of cycle last_valid, a quiet run of
+  // QUIET completes in capture cycle last_valid + 1 + QUIET, so the pins of last_valid + QUIET still restart it and
+  // those of last_valid + 1 + QUIET are the first judged.
+  int sync_expect[NumRules];  // the document's rule counts of the running sub-test
+  bit sweep_hit_last, sweep_hit_first;
+
+  function automatic void plan(longint at, pins_t q);
+    if (at <= cyc) fail($sformatf("bench: pins planned for cycle %0d in cycle %0d", at, cyc));
+    sched_pins[at] = q;
+  endfunction
+
+  task automatic run_until(longint at);
+    while (cyc < at) tick();
+  endtask
+
+  function automatic bit [7:0] id_at_width(bit [7:0] id);
+    return 8'(int'(id) & ((1 << ID_W) - 1));
+  endfunction
+
+  function automatic req_t full_req(bit [7:0] id, addr_t addr, bit [7:0] len);
+    return plain_req(id, addr, len, 3'(log2_bytes(DataBytes)), BurstIncr);
+  endfunction
+
+  function automatic pins_t with_aw(pins_t q, req_t r);
+    q.aw = r;
+    q.awvalid = 1;
+    q.awready = 1;
+    return q;
+  endfunction
+
+  function automatic pins_t with_w(pins_t q, bit last);
+    q.wvalid = 1;
+    q.wready = 1;
+    q.wlast  = last;
+    q.wstrb  = MaxDataBytes'((1 << DataBytes) - 1);
+    q.wdata  = MaxDataW'(rng.next());
+    return q;
+  endfunction
+
+  function automatic pins_t with_b(pins_t q, bit [7:0] id);
+    q.bvalid = 1;
+    q.bready = 1;
+    q.bid = id;
+    q.bresp = RespOkay;
+    return q;
+  endfunction
+
+  function automatic pins_t with_ar(pins_t q, req_t r);
+    q.ar = r;
+    q.arvalid = 1;
+    q.arready = 1;
+    return q;
+  endfunction
+
+  function automatic pins_t with_r(pins_t q, bit [7:0] id, bit last);
+    q.rvalid = 1;
+    q.rready = 1;
+    q.rid = id;
+    q.rlast = last;
+    q.rresp = RespOkay;
+    q.rdata = MaxDataW'(rng.next());
+    return q;
+  endfunction
+
+  function automatic void set_ready(ref pins_t q, input int channel, input bit value);
+    case (channel)
+      0: q.awready = value;
+      1: q.wready = value;
+      2: q.bready = value;
+      3: q.arready = value;
+      default: q.rready = value;
+    endcase
+  endfunction
+
+  // One cycle with an AW beat of one beat, its W beat (WLAST) and an AR beat.
+  function automatic pins_t write_read(bit [7:0] aw_id, addr_t aw_addr, bit [7:0] ar_id,
+                                       addr_t ar_addr, bit [7:0] ar_len);
+    pins_t q = with_aw(idle_pins(1'b1), full_req(aw_id, aw_addr, 8'd0));
+    return with_ar(with_w(q, 1'b1), full_req(ar_id, ar_addr, ar_len));
+  endfunction
+
+  // A beat (or VALID alone) on channel x only, with ID 1 and a fixed address.
+  function automatic pins_t chan_pins(int x, bit ready);
+    pins_t q = idle_pins(1'b1);
+    case (x)
+      ChAw: q = with_aw(q, full_req(8'h1, addr_t'(64'h4000), 8'd0));
+      ChW: q = with_w(q, 1'b1);
+      ChB: q = with_b(q, 8'h1);
+      ChAr: q = with_ar(q, full_req(8'h1, addr_t'(64'h5000), 8'd0));
+      default: q = with_r(q, 8'h1, 1'b1);
+    endcase
+    set_ready(q, x, ready);
+    return q;
+  endfunction
+
+  // The checker's reset alone, with B and R beats on the pins through it and through the
+  // configuration after it (not judged: both directions are in the sync wait); last_valid is the bench
+  // cycle of the last beat, from which both quiet counts restart. With keep_beats the beats go
+  // on after the return.
+  task automatic sync_start(bit [15:0] ready_to, bit [15:0] resp_to, bit keep_beats,
+                            output longint last_valid);
+    models_on = 0;
+    reg_wait_idle();
+    sched_pins.delete();
+    directed_pins = probe_pins();
+    rst_left = 2;
+    n_checker_resets++;
+    tick(2);
+    configure(ready_to, resp_to, 1'b0);
+    last_valid = cyc;
+    if (!keep_beats) directed_pins = idle_pins(1'b1);
+    foreach (sync_expect[k]) sync_expect[k] = 0;
+  endtask
+
+  // The checker's reset alone on an idle port, then a port reset: both directions tracked with
+  // empty lists, every count 0.
+  task automatic tracked_start();
+    longint last_valid;
+    sync_start(16'd0, 16'd0, 1'b0, last_valid);
+    directed_pins = idle_pins(1'b0);
+    tick(2);
+    directed_pins = idle_pins(1'b1);
+    tick(2);
+  endtask
+
+  // Every RULE_COUNT against sync_expect.
+  task automatic expect_sync_counts(string what);
+    sched_pins.delete();
+    directed_pins = idle_pins(1'b1);
+    tick(3);
+    for (int k = 0; k < NumRules; k++) begin
+      reg_read(12'(RegRuleCount + 4 * k), rd_value);
+      checks++;
+      if (rd_value !== 32'(sync_expect[k]))
+        fail($sformatf(
+             "%s: RULE_COUNT %0d (%s) reads %0d, the document's count is %0d",
+             what,
+             k,
+             rule_name(
+                 k
+             ),
+             rd_value,
+             sync_expect[k]
+             ));
+    end
+  endtask
+
+  // The captured rule and info, against the document's.
+  task automatic expect_capture(int rule, int channel, bit [7:0] id, addr_t addr, int beat,
+                                string what);
+    bit [31:0] info, addr_lo, beat_word;
+    reg_read(RegCapInfo, info);
+    reg_read(RegCapAddrLo, addr_lo);
+    reg_read(RegCapBeat, beat_word);
+    checks++;
+    if (info[31] !== 1'b1 || int'(info[5:0]) != rule || int'(info[10:8]) != channel ||
+        info[23:16] !== id || addr_lo !== addr[31:0] || int'(beat_word[8:0]) != beat)
+      fail($sformatf(
+           "%s: CAP_INFO %h CAP_ADDR_LO %h CAP_BEAT %0d, the document's: rule %0d (%s) channel %0d ID %0h ADDR %h BEAT %0d",
+           what,
+           info,
+           addr_lo,
+           beat_word,
+           rule,
+           rule_name(
+               rule
+           ),
+           channel,
+           id,
+           addr[31:0],
+           beat
+           ));
+  endtask
+
+  task automatic clear_capture_now();
+    reg_write(RegCtrl, 32'h3);
+    tick(2);
+  endtask
+
+  task automatic expect_modes(bit [31:0] modes, string what);
+    reg_read(RegStatus, rd_value);
+    checks++;
+    if ((rd_value & ModeBits) !== modes)
+      fail($sformatf(
+           "%s: STATUS %h (read in cycle %0d), the document's mode bits are %h",
+           what,
+           rd_value,
+           rd_cycle[next_tag-1],
+           modes
+           ));
+  endtask
+
+  // A quiet run broken in its last cycle by one VALID on one channel: that channel's direction
+  // starts a new run there, the other synchronises on time. Pass 0 breaks it with a beat, pass 1
+  // with VALID alone for one cycle, whose drop is judged in the sync wait (x_VALID_DROP, with the
+  // tracker-derived info 0).
+  task automatic run_sync_one_channel(bit [15:0] resp_to);
+    int quiet = resp_to != 0 ? int'(resp_to) : 256;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int x = 0; x < 5; x++) begin
+        bit w_dir = x <= ChB;
+        int own_rule = w_dir ? RBNoWrite : RRNoRead;
+        int other_rule = w_dir ? RRNoRead : RBNoWrite;
+        string what = $sformatf(
+            "QUIET %0d broken by %s on channel %0d", quiet, pass == 0 ? "a beat" : "VALID alone", x
+        );
+        longint last_valid, brk;
+        pins_t q, own_probe;
+        sync_start(16'd0, resp_to, 1'b0, last_valid);
+        own_probe = w_dir ? with_b(idle_pins(1'b1), 8'h1) : with_r(idle_pins(1'b1), 8'h1, 1'b1);
+        brk = last_valid + quiet;
+        plan(brk, chan_pins(x, pass == 0));
+        // the next cycle: the other direction's first judged beat; channel x keeps its payload
+        q = chan_pins(x, 1'b1);
+        set_valid(q, x, 1'b0);
+        set_ready(q, x, 1'b0);
+        q = w_dir ? with_r(q, 8'h1, 1'b1) : with_b(q, 8'h1);
+        plan(brk + 1, q);
+        sync_expect[other_rule]++;
+        if (pass == 1) sync_expect[RValidDrop+x]++;
+        // this direction's run restarted in brk: its probe at brk + QUIET still restarts it,
+        // the one at brk + 2 QUIET + 1 is judged
+        plan(brk + quiet, own_probe);
+        plan(brk + 2 * quiet + 1, own_probe);
+        sync_expect[own_rule]++;
+        run_until(brk + 2);
+        reg_read(RegStatus, rd_value);
+        checks++;
+        if (rd_cycle[next_tag-1] >= brk + quiet) fail({"bench: STATUS read too late, ", what});
+        else if ((rd_value & ModeBits) !== (w_dir ? 32'h10 : 32'h20))
+          fail($sformatf(
+               "%s: STATUS %h after the other direction's run, expected %h",
+               what,
+               rd_value,
+               w_dir ? 32'h10 : 32'h20
+               ));
+        run_until(brk + 2 * quiet + 4);
+        expect_sync_counts(what);
+        expect_modes(32'h0, what);
+        if (pass == 1)
+          expect_capture(RValidDrop + x, x, x == ChW ? 8'h0 : id_at_width(8'h1),
+                         x == ChAw ? addr_t'(64'h4000) : x == ChAr ? addr_t'(64'h5000) : addr_t'(0),
+                         0, what);
+        else expect_capture(other_rule, w_dir ? ChR : ChB, id_at_width(8'h1), 0, 0, what);
+      end
+    end
+  endtask
+
+  // QUIET at 1 (beats every cycle never synchronise, one quiet cycle does), RESP_TIMEOUT raised
+  // during a run (the run goes on to the new QUIET), and reporting off during a run (the quiet
+  // counts run and restart whatever CTRL.ENABLE).
+  task automatic run_sync_quiet_len();
+    longint last_valid, restart;
+    // QUIET 1
+    sync_start(16'd0, 16'd1, 1'b1, last_valid);
+    tick(40);
+    expect_modes(32'h30, "QUIET 1 with a B and an R beat every cycle");
+    last_valid = cyc;
+    directed_pins = idle_pins(1'b1);
+    plan(last_valid + 2, probe_pins());
+    sync_expect[RBNoWrite]++;
+    sync_expect[RRNoRead]++;
+    run_until(last_valid + 4);
+    expect_sync_counts("QUIET 1: one quiet cycle after the beats");
+    expect_modes(32'h0, "QUIET 1: one quiet cycle after the beats");
+    // RESP_TIMEOUT 300 raised to 1000 after 200 quiet cycles
+    sync_start(16'd0, 16'd300, 1'b0, last_valid);
+    run_until(last_valid + 200);
+    configure(16'd0, 16'd1000, 1'b0);
+    checks++;
+    if (cyc >= last_valid + 290) fail("bench: the configuration took too long");
+    plan(last_valid + 1000, probe_pins());
+    plan(last_valid + 2001, probe_pins());
+    sync_expect[RBNoWrite]++;
+    sync_expect[RRNoRead]++;
+    run_until(last_valid + 400);
+    expect_modes(32'h30, "400 quiet cycles, RESP_TIMEOUT raised from 300 to 1000");
+    run_until(last_valid + 2004);
+    expect_sync_counts("RESP_TIMEOUT raised from 300 to 1000 during a quiet run");
+    // reporting off: the quiet counts restart and run on
+    for (int judged = 0; judged < 2; judged++) begin
+      sync_start(16'd0, 16'd100, 1'b0, last_valid);
+      reg_write(RegCtrl, 32'h0);
+      restart = cyc + 2;
+      plan(restart, probe_pins());
+      run_until(restart + 60);
+      reg_write(RegCtrl, 32'h1);
+      checks++;
+      if (cyc >= restart + 95) fail("bench: the enable took too long");
+      plan(restart + 100 + judged, probe_pins());
+      if (judged == 1) begin
+        sync_expect[RBNoWrite]++;
+        sync_expect[RRNoRead]++;
+      end
+      run_until(restart + 104);
+      expect_sync_counts(
+          $sformatf("a quiet run with CTRL.ENABLE 0, probe %s", judged ? "at QUIET + 1" : "at QUIET"
+          ));
+    end
+  endtask
+
+  // Ten STATUS reads in consecutive read slots around edge_cycle, the last capture cycle with
+  // `mode_before`: each read's mode bits against the document's, by the cycle it was performed in.
+  task automatic status_sweep(longint edge_cycle, int phase, bit [31:0] mode_before,
+                              bit [31:0] mode_after, string what);
+    int keep_valid = lite.valid_rate;
+    int keep_ready = lite.ready_rate;
+    int first_tag;
+    reg_wait_idle();
+    if (cyc >= edge_cycle - 14 + phase) fail({"bench: sweep started late, ", what});
+    run_until(edge_cycle - 14 + phase);
+    lite.valid_rate = 100;
+    lite.ready_rate = 100;
+    first_tag = next_tag;
+    repeat (10) reg_read_nb(RegStatus);
+    reg_wait_idle();
+    lite.valid_rate = keep_valid;
+    lite.ready_rate = keep_ready;
+    for (int t = first_tag; t < next_tag; t++) begin
+      bit [31:0] expected = rd_cycle[t] <= edge_cycle ? mode_before : mode_after;
+      checks++;
+      if (rd_cycle[t] == edge_cycle) sweep_hit_last = 1;
+      if (rd_cycle[t] == edge_cycle + 1) sweep_hit_first = 1;
+      if ((read_value[t] & ModeBits) !== expected)
+        fail($sformatf(
+             "%s: STATUS %h read %0d cycles after the edge, the document's mode bits are %h",
+             what,
+             read_value[t],
+             rd_cycle[t] - edge_cycle,
+             expected
+             ));
+    end
+  endtask
+
+  task automatic sweep_verdict(string what);
+    checks++;
+    if (!sweep_hit_last || !sweep_hit_first)
+      fail({"bench: no STATUS read fell on both sides of the edge, ", what});
+    sweep_hit_last  = 0;
+    sweep_hit_first = 0;
+  endtask
+
+  // The exact cycles of the mode changes, STATUS read at every offset across four phases, and
+  // the first judged beat: from rst_n (the capture registers reset, so its first cycle is quiet
+  // whatever the pins did in the reset); the paused mode's start, its pending count leaving
+  // its range (write: ADDR_PENDING below 0, read: READ_PENDING above 255) and the quiet run.
+  task automatic run_sync_status_edges();
+    int quiet = 256;
+    longint time0, start, c_edge;
+    bit [31:0] mode_w_paused = 32'h01, mode_r_paused = 32'h02;
+    for (int phase = 0; phase < 4; phase++) begin
+      models_on = 0;
+      reg_wait_idle();
+      sched_pins.delete();
+      foreach (sync_expect[k]) sync_expect[k] = 0;
+      directed_pins = probe_pins();
+      rst_left = 2;
+      n_checker_resets++;
+      tick(2);
+      directed_pins = idle_pins(1'b1);
+      time0 = cyc + 1;  // capture time 0
+      plan(time0 + quiet - 1, probe_pins());
+      sync_expect[RBNoWrite]++;
+      sync_expect[RRNoRead]++;
+      status_sweep(time0 + quiet - 1, phase, 32'h30, 32'h0, "from rst_n");
+      expect_sync_counts("the first judged beat after rst_n");
+    end
+    sweep_verdict("from rst_n");
+    for (int dir = 0; dir < 2; dir++) begin
+      int max_n = dir == 0 ? MAX_WRITES : MAX_READS;
+      string dir_name = dir == 0 ? "write" : "read";
+      bit [31:0] paused = dir == 0 ? mode_w_paused : mode_r_paused;
+      bit [31:0] waiting = dir == 0 ? 32'h10 : 32'h20;
+      int overflow_rule = dir == 0 ? RWOverflow : RROverflow;
+      int probe_rule = dir == 0 ? RBNoWrite : RRNoRead;
+      pins_t probe = dir == 0 ? with_b(idle_pins(1'b1), 8'h5) : with_r(idle_pins(1'b1), 8'h5, 1'b1);
+      for (int phase = 0; phase < 4; phase++) begin
+        tracked_start();
+        start = cyc + 20;
+        // MAX + 1 address beats, the last overflows in capture start + MAX + 1
+        for (int k = 0; k <= max_n; k++) begin
+          req_t r = full_req(8'h5, addr_t'(64'h10_0000 + 64 * k), 8'd0);
+          plan(start + k, dir == 0 ? with_aw(idle_pins(1'b1), r) : with_ar(idle_pins(1'b1), r));
+        end
+        sync_expect[overflow_rule]++;
+        c_edge = start + max_n + 1;
+        status_sweep(c_edge, phase, 32'h0, paused, {dir_name, ": the paused mode's start"});
+        start = cyc + 20;
+        if (dir == 0) begin
+          // MAX + 2 B beats take ADDR_PENDING (MAX + 1) below 0 in capture start + MAX + 2
+          for (int k = 0; k < max_n + 2; k++) plan(start + k, with_b(idle_pins(1'b1), 8'h5));
+          c_edge = start + max_n + 2;
+        end else begin
+          // READ_PENDING (MAX + 1) reaches 256 with the 255 - MAX-th more AR beat
+          for (int k = 0; k < 255 - max_n; k++)
+          plan(start + k, with_ar(idle_pins(1'b1), full_req(8'h5, addr_t'(64'h20_0000), 8'd0)));
+          c_edge = start + 255 - max_n;
+        end
+        status_sweep(c_edge, phase, paused, waiting, {dir_name, ": a pending count out of its range"
+                     });
+        // the quiet run from the out-of-range cycle: complete in c_edge + QUIET
+        c_edge = c_edge + quiet;
+        plan(c_edge, probe);
+        sync_expect[probe_rule]++;
+        status_sweep(c_edge, phase, waiting, 32'h0, {dir_name, ": the quiet run after the count"});
+        expect_sync_counts({dir_name, ": the paused mode, its count out of range, the quiet run"});
+      end
+      sweep_verdict({dir_name, " paused and sync-wait edges"});
+    end
+  endtask
+
+  // Port resets and checker resets across the modes: a port-reset cycle in the middle of a quiet
+  // run (with a VALID in it, X_RESET_VALID) synchronises both directions at once; the checker's
+  // reset in the paused mode leaves no pending count (the beats that would drain it are not
+  // judged, a quiet run synchronises); a port reset with the write direction paused and the read
+  // direction in the sync wait synchronises both.
+  task automatic run_sync_port_reset();
+    longint last_valid, start;
+    pins_t q;
+    // a port-reset cycle 128 cycles into the run
+    sync_start(16'd0, 16'd0, 1'b0, last_valid);
+    q = idle_pins(1'b0);
+    q.arvalid = 1;
+    q.ar = full_req(8'h1, addr_t'(64'h5000), 8'd0);
+    plan(last_valid + 128, q);
+    sync_expect[RResetValid+ChAr]++;
+    plan(last_valid + 129, probe_pins());
+    sync_expect[RBNoWrite]++;
+    sync_expect[RRNoRead]++;
+    run_until(last_valid + 132);
+    expect_modes(32'h0, "a port-reset cycle amid the quiet run");
+    expect_sync_counts("a port-reset cycle amid the quiet run");
+    // the checker's reset with both directions paused
+    tracked_start();
+    start = cyc + 2;
+    for (int k = 0; k <= MAX_WRITES || k <= MAX_READS; k++) begin
+      q = idle_pins(1'b1);
+      if (k <= MAX_WRITES) q = with_aw(q, full_req(8'h2, addr_t'(64'h6000 + 64 * k), 8'd0));
+      if (k <= MAX_READS) q = with_ar(q, full_req(8'h2, addr_t'(64'h7000 + 64 * k), 8'd0));
+      plan(start + k, q);
+    end
+    run_until(start + (MAX_WRITES > MAX_READS ? MAX_WRITES : MAX_READS) + 3);
+    expect_modes(32'h03, "both directions paused");
+    reg_wait_idle();
+    directed_pins = idle_pins(1'b1);
+    rst_left = 1;
+    n_checker_resets++;
+    tick(1);
+    foreach (sync_expect[k]) sync_expect[k] = 0;
+    expect_modes(32'h30, "the checker's reset in the paused mode");
+    // the beats that would have drained the old counts, in the sync wait
+    start = cyc + 2;
+    for (int k = 0; k <= MAX_WRITES || k <= MAX_READS; k++) begin
+      q = idle_pins(1'b1);
+      if (k <= MAX_WRITES) q = with_b(with_w(q, 1'b1), 8'h2);
+      if (k <= MAX_READS) q = with_r(q, 8'h2, 1'b1);
+      plan(start + k, q);
+      last_valid = start + k;
+    end
+    plan(last_valid + 257, probe_pins());
+    sync_expect[RBNoWrite]++;
+    sync_expect[RRNoRead]++;
+    run_until(last_valid + 260);
+    expect_modes(32'h0, "a quiet run after the checker's reset in the paused mode");
+    // a legal write and read, tracked again
+    start = cyc + 2;
+    q = with_ar(idle_pins(1'b1), full_req(8'h3, addr_t'(64'h8000), 8'd0));
+    q = with_w(with_aw(q, full_req(8'h3, addr_t'(64'h9000), 8'd0)), 1'b1);
+    plan(start, q);
+    plan(start + 3, with_r(with_b(idle_pins(1'b1), 8'h3), 8'h3, 1'b1));
+    run_until(start + 6);
+    expect_reg(RegWCompleted, 32'd1, "W_COMPLETED: one write after the quiet run");
+    expect_reg(RegRCompleted, 32'd1, "R_COMPLETED: one read after the quiet run");
+    expect_sync_counts("the checker's reset in the paused mode");
+    // a port reset with the writes paused and the reads in the sync wait
+    tracked_start();
+    start = cyc + 2;
+    for (int k = 0; k <= MAX_WRITES; k++)
+      plan(start + k, with_aw(idle_pins(1'b1), full_req(8'h2, addr_t'(64'h6000 + 64 * k), 8'd0)));
+    sync_expect[RWOverflow]++;
+    start = start + MAX_WRITES + 1;
+    for (int k = 0; k < 256; k++)
+      plan(start + k, with_ar(idle_pins(1'b1), full_req(8'h2, addr_t'(64'h7000), 8'd0)));
+    sync_expect[RROverflow]++;
+    run_until(start + 258);
+    expect_modes(32'h21, "the writes paused, the reads in the sync wait");
+    last_valid = cyc + 2;
+    plan(last_valid, idle_pins(1'b0));
+    plan(last_valid + 1, probe_pins());
+    sync_expect[RBNoWrite]++;
+    sync_expect[RRNoRead]++;
+    run_until(last_valid + 3);
+    expect_modes(32'h0, "a port-reset cycle with the writes paused and the reads waiting");
+    expect_sync_counts("a port-reset cycle with the writes paused and the reads waiting");
+  endtask
+
+  // Rules judged in the sync wait, each captured with the document's info: handshake rules of W,
+  // B and R name no transaction (ID from the pins, the tracker-derived ADDR and BEAT 0), though
+  // the checker tracked a write and a read of those IDs before its reset, and also while the
+  // read direction is paused and after its count left its range; a READY time-out and address
+  // rules carry the address channel's info.
+  task automatic run_sync_judged();
+    longint last_valid, start;
+    pins_t q;
+    bit [31:0] word;
+    tracked_start();
+    start = cyc + 2;
+    // a write with its address and data (ID 2) and a read of four beats with one taken (ID 1)
+    plan(start, write_read(8'h2, addr_t'(64'h6100), 8'h1, addr_t'(64'h7100), 8'd3));
+    plan(start + 1, with_r(idle_pins(1'b1), 8'h1, 1'b0));
+    run_until(start + 3);
+    reg_wait_idle();
+    rst_left = 2;
+    n_checker_resets++;
+    tick(2);
+    configure(16'd4, 16'd0, 1'b0);
+    foreach (sync_expect[k]) sync_expect[k] = 0;
+    // B_PAYLOAD, BID 2
+    start = cyc + 2;
+    q = idle_pins(1'b1);
+    q.bvalid = 1;
+    q.bid = 8'h2;
+    plan(start, q);
+    q.bresp  = RespSlverr;
+    q.bready = 1;
+    plan(start + 1, q);
+    sync_expect[RPayload+ChB]++;
+    run_until(start + 3);
+    expect_capture(RPayload + ChB, ChB, id_at_width(8'h2), 0, 0, "B_PAYLOAD in the sync wait");
+    clear_capture_now();
+    // R_PAYLOAD, RID 1
+    start = cyc + 2;
+    q = idle_pins(1'b1);
+    q.rvalid = 1;
+    q.rid = 8'h1;
+    q.rdata = 1;
+    plan(start, q);
+    q.rdata  = 2;
+    q.rready = 1;
+    plan(start + 1, q);
+    sync_expect[RPayload+ChR]++;
+    run_until(start + 3);
+    expect_capture(RPayload + ChR, ChR, id_at_width(8'h1), 0, 0, "R_PAYLOAD in the sync wait");
+    clear_capture_now();
+    // W_VALID_DROP
+    start = cyc + 2;
+    q = idle_pins(1'b1);
+    q.wvalid = 1;
+    q.wlast = 1;
+    plan(start, q);
+    sync_expect[RValidDrop+ChW]++;
+    run_until(start + 3);
+    expect_capture(RValidDrop + ChW, ChW, 0, 0, 0, "W_VALID_DROP in the sync wait");
+    clear_capture_now();
+    // AR_READY_TIMEOUT (READY_TIMEOUT 4), then the beat
+    start = cyc + 2;
+    q = with_ar(idle_pins(1'b1), full_req(8'h3, addr_t'(64'h7200), 8'd0));
+    q.arready = 0;
+    for (int k = 0; k < 4; k++) plan(start + k, q);
+    q.arready = 1;
+    plan(start + 4, q);
+    sync_expect[RReadyTimeout+ChAr]++;
+    run_until(start + 6);
+    expect_capture(RReadyTimeout + ChAr, ChAr, id_at_width(8'h3), addr_t'(64'h7200), 0,
+                   "AR_READY_TIMEOUT in the sync wait");
+    clear_capture_now();
+    // AW_BURST_RESERVED and AR_CACHE_RESERVED in one cycle
+    start = cyc + 2;
+    begin
+      req_t aw = full_req(8'h1, addr_t'(64'h6200), 8'd0);
+      req_t ar = full_req(8'h2, addr_t'(64'h7300), 8'd0);
+      aw.burst = 2'b11;
+      ar.cache = 4'b0100;
+      plan(start, with_ar(with_aw(idle_pins(1'b1), aw), ar));
+    end
+    sync_expect[RAwAddr]++;
+    sync_expect[RArAddr+7]++;
+    run_until(start + 3);
+    expect_capture(RAwAddr, ChAw, id_at_width(8'h1), addr_t'(64'h6200), 0,
+                   "AW_BURST_RESERVED in the sync wait");
+    reg_read(RegCapRulesHi, word);
+    checks++;
+    if (word[RArAddr+7-32] !== 1'b1)
+      fail("CAP_RULES_HI without AR_CACHE_RESERVED in the sync wait");
+    expect_modes(32'h30, "after the rules judged in the sync wait");
+    expect_sync_counts("rules judged in the sync wait");
+    // the read direction paused, then in the sync wait after its count left its range, with a
+    // read of RID 1 tracked before
+    tracked_start();
+    start = cyc + 2;
+    plan(start, with_ar(idle_pins(1'b1), full_req(8'h1, addr_t'(64'h7400), 8'd3)));
+    plan(start + 1, with_r(idle_pins(1'b1), 8'h1, 1'b0));
+    for (int k = 1; k <= MAX_READS; k++)
+      plan(start + 1 + k, with_ar(idle_pins(1'b1), full_req(8'h1, addr_t'(64'h7500), 8'd0)));
+    sync_expect[RROverflow]++;
+    run_until(start + MAX_READS + 3);
+    expect_modes(32'h02, "the reads paused");
+    clear_capture_now();
+    for (int paused = 1; paused >= 0; paused--) begin
+      start = cyc + 2;
+      q = idle_pins(1'b1);
+      q.rvalid = 1;
+      q.rid = 8'h1;
+      plan(start, q);
+      // the drop keeps RID on the pins: the captured ID is the capture register's
+      q.rvalid = 0;
+      plan(start + 1, q);
+      sync_expect[RValidDrop+ChR]++;
+      run_until(start + 3);
+      expect_capture(RValidDrop + ChR, ChR, id_at_width(8'h1), 0, 0,
+                     paused ? "R_VALID_DROP, the reads paused"
+                     : "R_VALID_DROP, the reads in the sync wait after their count");
+      clear_capture_now();
+      if (paused) begin
+        // READ_PENDING from MAX + 1 to 256
+        start = cyc + 2;
+        for (int k = 0; k < 255 - MAX_READS; k++)
+        plan(start + k, with_ar(idle_pins(1'b1), full_req(8'h1, addr_t'(64'h7500), 8'd0)));
+        run_until(start + 255 - MAX_READS + 2);
+        expect_modes(32'h20, "the reads' count out of its range");
+      end
+    end
+    expect_sync_counts("R_VALID_DROP in the paused mode and in the sync wait");
+  endtask
+
+  // Statistics count only in tracked mode: nothing in the sync wait after the checker's reset,
+  // nothing in the paused mode and the sync wait after a count left its range (HIGH_WATER keeps
+  // its tracked value), CLEAR_STATS in the sync wait zeroes them, and counting resumes after the
+  // quiet run with exact latencies.
+  task automatic run_sync_stats();
+    int k_w = MAX_WRITES >= 2 ? 2 : 1;
+    int k_r = MAX_READS >= 2 ? 2 : 1;
+    longint last_valid, start;
+    for (int round = 0; round < 2; round++) begin
+      // round 0 tracked, round 1 in the sync wait after the checker's reset
+      if (round == 0) tracked_start();
+      else sync_start(16'd0, 16'd0, 1'b0, last_valid);
+      start = cyc + 2;
+      plan(start, write_read(8'h1, addr_t'(64'h1000), 8'h1, addr_t'(64'h2000), 8'd0));
+      if (k_w == 2 || k_r == 2) begin
+        pins_t q = idle_pins(1'b1);
+        if (k_w == 2) q = with_w(with_aw(q, full_req(8'h2, addr_t'(64'h1100), 8'd0)), 1'b1);
+        if (k_r == 2) q = with_ar(q, full_req(8'h2, addr_t'(64'h2100), 8'd0));
+        plan(start + 1, q);
+      end
+      plan(start + 7, with_r(idle_pins(1'b1), 8'h1, 1'b1));
+      plan(start + 10, with_b(idle_pins(1'b1), 8'h1));
+      if (k_w == 2) plan(start + 13, with_b(idle_pins(1'b1), 8'h2));
+      if (k_r == 2) plan(start + 21, with_r(idle_pins(1'b1), 8'h2, 1'b1));
+      run_until(start + 24);
+      expect_reg(RegWCompleted, round == 0 ? 32'(k_w) : 0, "W_COMPLETED");
+      expect_reg(RegWLatSumLo, round == 0 ? (k_w == 2 ? 32'd22 : 32'd10) : 0, "W_LAT_SUM_LO");
+      expect_reg(RegWLatMax, round == 0 ? (k_w == 2 ? 32'd12 : 32'd10) : 0, "W_LAT_MAX");
+      expect_reg(RegWHighWater, round == 0 ? 32'(k_w) : 0, "W_HIGH_WATER");
+      expect_reg(RegRCompleted, round == 0 ? 32'(k_r) : 0, "R_COMPLETED");
+      expect_reg(RegRLatSumLo, round == 0 ? (k_r == 2 ? 32'd27 : 32'd7) : 0, "R_LAT_SUM_LO");
+      expect_reg(RegRLatMax, round == 0 ? (k_r == 2 ? 32'd20 : 32'd7) : 0, "R_LAT_MAX");
+      expect_reg(RegRHighWater, round == 0 ? 32'(k_r) : 0, "R_HIGH_WATER");
+    end
+    // after the quiet run: a write of latency 5 and a read of latency 9
+    last_valid = cyc + 260;
+    plan(last_valid, write_read(8'h1, addr_t'(64'h1000), 8'h1, addr_t'(64'h2000), 8'd0));
+    plan(last_valid + 5, with_b(idle_pins(1'b1), 8'h1));
+    plan(last_valid + 9, with_r(idle_pins(1'b1), 8'h1, 1'b1));
+    run_until(last_valid + 12);
+    expect_modes(32'h0, "statistics: after the quiet run");
+    expect_reg(RegWCompleted, 32'd1, "W_COMPLETED after the quiet run");
+    expect_reg(RegWLatSumLo, 32'd5, "W_LAT_SUM_LO after the quiet run");
+    expect_reg(RegWLatMax, 32'd5, "W_LAT_MAX after the quiet run");
+    expect_reg(RegWHighWater, 32'd1, "W_HIGH_WATER after the quiet run");
+    expect_reg(RegRCompleted, 32'd1, "R_COMPLETED after the quiet run");
+    expect_reg(RegRLatSumLo, 32'd9, "R_LAT_SUM_LO after the quiet run");
+    expect_reg(RegRLatMax, 32'd9, "R_LAT_MAX after the quiet run");
+    expect_reg(RegRHighWater, 32'd1, "R_HIGH_WATER after the quiet run");
+    // 256 AR beats: the list fills (HIGH_WATER MAX_READS), overflows, READ_PENDING leaves its
+    // range; then reads complete in the sync wait, uncounted
+    start = cyc + 2;
+    for (int k = 0; k < 256; k++)
+      plan(start + k, with_ar(idle_pins(1'b1), full_req(8'h3, addr_t'(64'h3000), 8'd0)));
+    for (int k = 0; k < 20; k++) plan(start + 256 + 30 + k, with_r(idle_pins(1'b1), 8'h3, 1'b1));
+    sync_expect[RROverflow]++;
+    run_until(start + 256 + 60);
+    expect_modes(32'h20, "statistics: the reads' count out of its range");
+    expect_reg(RegRCompleted, 32'd1, "R_COMPLETED after the paused mode and the sync wait");
+    expect_reg(RegRLatSumLo, 32'd9, "R_LAT_SUM_LO after the paused mode and the sync wait");
+    expect_reg(RegRLatMax, 32'd9, "R_LAT_MAX after the paused mode and the sync wait");
+    expect_reg(RegRHighWater, 32'(MAX_READS), "R_HIGH_WATER: the full list before the overflow");
+    // CLEAR_STATS in the sync wait
+    reg_write(RegCtrl, 32'h9);
+    expect_reg(RegRCompleted, 32'd0, "R_COMPLETED after CLEAR_STATS in the sync wait");
+    expect_reg(RegRHighWater, 32'd0, "R_HIGH_WATER after CLEAR_STATS in the sync wait");
+    expect_reg(RegWHighWater, 32'd0, "W_HIGH_WATER after CLEAR_STATS");
+    // the reads' quiet run: tracked again, a read of latency 3
+    last_valid = cyc + 262;
+    plan(last_valid, with_ar(idle_pins(1'b1), full_req(8'h3, addr_t'(64'h3000), 8'd0)));
+    plan(last_valid + 3, with_r(idle_pins(1'b1), 8'h3, 1'b1));
+    run_until(last_valid + 6);
+    expect_reg(RegRCompleted, 32'd1, "R_COMPLETED after the reads' quiet run");
+    expect_reg(RegRLatSumLo, 32'd3, "R_LAT_SUM_LO after the reads' quiet run");
+    expect_reg(RegRLatMax, 32'd3, "R_LAT_MAX after the reads' quiet run");
+    expect_reg(RegRHighWater, 32'd1, "R_HIGH_WATER after the reads' quiet run");
+    expect_sync_counts("statistics across the sync wait");
+  endtask
+
+  // Transactions across the checker's reset, as the document's known limits state: a response
+  // after the quiet run to a request before the reset is B_NO_WRITE or R_NO_READ (also with
+  // RESP_TIMEOUT set: no time-out, as there is no entry); an address after the quiet run whose
+  // data led it before the reset leaves a write without data, so its B is B_NO_WRITE; a W burst
+  // that pauses for a whole quiet run starts a new write with its later beats (B_NO_WRITE, then
+  // W_LAST_LEAD when an address comes for it).
+  task automatic run_sync_known_limits();
+    longint time0, start;
+    bit [31:0] word;
+    // responses after the quiet run, RESP_TIMEOUT 0
+    tracked_start();
+    start = cyc + 2;
+    plan(start, write_read(8'h3, addr_t'(64'h1000), 8'h2, addr_t'(64'h2000), 8'd0));
+    run_until(start + 3);
+    reg_wait_idle();
+    rst_left = 2;
+    n_checker_resets++;
+    tick(2);
+    foreach (sync_expect[k]) sync_expect[k] = 0;
+    time0 = cyc + 1;
+    plan(time0 + 300, with_r(with_b(idle_pins(1'b1), 8'h3), 8'h2, 1'b1));
+    sync_expect[RBNoWrite]++;
+    sync_expect[RRNoRead]++;
+    run_until(time0 + 303);
+    expect_capture(RBNoWrite, ChB, id_at_width(8'h3), 0, 0,
+                   "a B after the quiet run to an AW before the reset");
+    reg_read(RegCapRulesHi, word);
+    checks++;
+    if (word[16:0] !== 17'((1 << (RBNoWrite - 32)) | (1 << (RRNoRead - 32))))
+      fail($sformatf("CAP_RULES_HI %h, expected B_NO_WRITE and R_NO_READ", word));
+    expect_sync_counts("responses after the quiet run to requests before the reset");
+    // with RESP_TIMEOUT 50: R_NO_READ, no R_RESP_TIMEOUT
+    tracked_start();
+    configure(16'd0, 16'd50, 1'b0);
+    start = cyc + 2;
+    plan(start, with_ar(idle_pins(1'b1), full_req(8'h2, addr_t'(64'h2000), 8'd0)));
+    run_until(start + 3);
+    reg_wait_idle();
+    rst_left = 2;
+    n_checker_resets++;
+    tick(2);
+    configure(16'd0, 16'd50, 1'b0);
+    foreach (sync_expect[k]) sync_expect[k] = 0;
+    start = cyc + 60;
+    plan(start, with_r(idle_pins(1'b1), 8'h2, 1'b1));
+    sync_expect[RRNoRead]++;
+    run_until(start + 3);
+    expect_sync_counts("an R after the quiet run with RESP_TIMEOUT 50");
+    // data before the reset, its address after the quiet run
+    tracked_start();
+    start = cyc + 2;
+    plan(start, with_w(idle_pins(1'b1), 1'b0));
+    plan(start + 1, with_w(idle_pins(1'b1), 1'b1));
+    run_until(start + 3);
+    reg_wait_idle();
+    rst_left = 2;
+    n_checker_resets++;
+    tick(2);
+    foreach (sync_expect[k]) sync_expect[k] = 0;
+    time0 = cyc + 1;
+    plan(time0 + 300, with_aw(idle_pins(1'b1), full_req(8'h1, addr_t'(64'h1000), 8'd1)));
+    plan(time0 + 303, with_b(idle_pins(1'b1), 8'h1));
+    sync_expect[RBNoWrite]++;
+    run_until(time0 + 305);
+    reg_read(RegStatus, word);
+    checks++;
+    if ((word & ModeBits) !== 0 || word[12:8] !== 5'd1)
+      fail($sformatf("STATUS %h, expected tracked with one write (W_TRACKED 1)", word));
+    expect_sync_counts("data before the reset, its address after the quiet run");
+    // a W burst that pauses for a whole quiet run
+    tracked_start();
+    reg_wait_idle();
+    rst_left = 2;
+    n_checker_resets++;
+    tick(2);
+    foreach (sync_expect[k]) sync_expect[k] = 0;
+    start = cyc + 2;
+    plan(start, with_w(with_aw(idle_pins(1'b1), full_req(8'h1, addr_t'(64'h1000), 8'd3)), 1'b0));
+    plan(start + 1, with_w(idle_pins(1'b1), 1'b0));
+    start = start + 1 + 257;
+    plan(start, with_w(idle_pins(1'b1), 1'b0));
+    plan(start + 1, with_w(idle_pins(1'b1), 1'b1));
+    plan(start + 3, with_b(idle_pins(1'b1), 8'h1));
+    sync_expect[RBNoWrite]++;
+    run_until(start + 5);
+    reg_read(RegStatus, word);
+    checks++;
+    if ((word & ModeBits) !== 0 || word[12:8] !== 5'd1)
+      fail($sformatf("STATUS %h, expected tracked with one leading data burst (W_TRACKED 1)", word
+           ));
+    start = cyc + 2;
+    plan(start, with_aw(idle_pins(1'b1), full_req(8'h1, addr_t'(64'h1000), 8'd0)));
+    plan(start + 3, with_b(idle_pins(1'b1), 8'h1));
+    sync_expect[RWLastLead]++;
+    run_until(start + 5);
+    reg_read(RegStatus, word);
+    checks++;
+    if (word[12:8] !== 5'd0) fail($sformatf("STATUS %h, expected W_TRACKED 0 after the B", word));
+    expect_sync_counts("a W burst that pauses for a whole quiet run");
+  endtask
+
+  // Random legal traffic with the checker's reset alone at random and RESP_TIMEOUT drawn from 1,
+  // 2, small, 256-like and 0; the port freezes (every VALID low) for QUIET - 2 .. QUIET + 2
+  // cycles or longer, so quiet runs complete amid transactions in flight (each direction on its
+  // own cycle); everything against the reference.
+  function automatic bit models_idle();
+    return !p.awvalid && !p.wvalid && !p.bvalid && !p.arvalid && !p.rvalid &&
+        port_reset_left == 0 && quiet_after_reset == 0;
+  endfunction
+
+  task automatic run_sync_random(longint cycles);
+    bit [15:0] resp_to = 16'd0;
+    int quiet = 256;
+    int freeze_left = 0;
+    for (longint k = 0; k < cycles; k++) begin
+      if (freeze_left > 0) begin
+        freeze_left--;
+        if (freeze_left == 0) models_on = 1;
+      end else if (models_idle() && rng.below(1000) < 3) begin
+        models_on = 0;
+        directed_pins = idle_pins(1'b1);
+        freeze_left = rng.chance(70) ? quiet - 2 + int'(rng.below(5)) :
+            1 + int'(rng.below(2 * quiet));
+      end
+      if (freeze_left == 0 && lite.idle() && exp_b_err.size() == 0 && rng.chance(reg_rate))
+        random_reg_access(1'b0);
+      if (freeze_left == 0 && port_reset_left == 0 && rng.below(10000) < 15) begin
+        if (rng.chance(20)) port_reset(1 + int'(rng.below(3)));
+        else begin
+          int pick = int'(rng.below(5));
+          resp_to = pick == 0 ? 16'd1 : pick == 1 ? 16'd2 :
+              pick == 2 ? 16'(3 + rng.below(40)) : pick == 3 ? 16'(250 + rng.below(10)) : 16'd0;
+          quiet = resp_to != 0 ? int'(resp_to) : 256;
+          checker_reset(1 + int'(rng.below(3)), 1'b0);
+          configure(16'd0, resp_to, 1'b1);
+        end
+      end
+      tick();
+    end
+    models_on = 1;
+    drain();
+    reg_wait_idle();
+    tick(4);
+    read_everything();
+    checks++;
+    if (n_w_sync_quiet == 0 || n_r_sync_quiet == 0 || n_sync_apart == 0)
+      fail($sformatf(
+           "bench: quiet runs write %0d read %0d, apart %0d: a random run must reach both",
+           n_w_sync_quiet,
+           n_r_sync_quiet,
+           n_sync_apart
+           ));
+  endtask
+
+  // the sync-wait corner tests that start on a quiet port
+  function automatic bit directed_sync_test(string name);
+    return name == "sync_one_channel" || name == "sync_quiet_len" || name == "sync_quiet_max" ||
+        name == "sync_status_edges" || name == "sync_port_reset" || name == "sync_judged" ||
+        name == "sync_stats" || name == "sync_known_limits";
+  endfunction
+
   // ------------------------------------------------------------------ main
   initial begin
     longint txns;
@@ -1901,7 +2778,8 @@ module tb_axi_check;
     // a system reset, from the random initial state: the checker's and the port's (the
     // directed tests start on a quiet port)
     directed_pins = idle_pins(1'b0);
-    models_on = test_name != "registers" && test_name != "limits" && test_name != "paused_counts";
+    models_on = test_name != "registers" && test_name != "limits" && test_name != "paused_counts"
+        && !directed_sync_test(test_name);
     rst_left = 4;
     port_reset_left = 6;
     tick(6);
@@ -1929,6 +2807,15 @@ module tb_axi_check;
       "limits": run_limits();
       "sync_reset": run_sync_reset(rst_cycles, 16'(resp_timeout_arg), pre_cycles, post_cycles);
       "paused_counts": run_paused_counts();
+      "sync_one_channel": run_sync_one_channel(16'(resp_timeout_arg));
+      "sync_quiet_len": run_sync_quiet_len();
+      "sync_quiet_max": quiet_run_edges(16'hFFFF);
+      "sync_status_edges": run_sync_status_edges();
+      "sync_port_reset": run_sync_port_reset();
+      "sync_judged": run_sync_judged();
+      "sync_stats": run_sync_stats();
+      "sync_known_limits": run_sync_known_limits();
+      "sync_random": run_sync_random(txns);
       default: fail({"unknown test ", test_name});
     endcase
     $display("tb_axi_check: %0d cycles, %0d checks, %0d register reads, %0d writes, %0d SLVERR",
@@ -1947,8 +2834,8 @@ module tb_axi_check;
     $display("tb_axi_check: paused: %0d write, %0d read; drained: %0d write, %0d read", n_w_paused,
              n_r_paused, n_w_drain, n_r_drain);
     $display(
-        "tb_axi_check: sync wait: a pending count out of range %0d write, %0d read; quiet runs %0d write, %0d read",
-        n_w_pending_out, n_r_pending_out, n_w_sync_quiet, n_r_sync_quiet);
+        "tb_axi_check: sync wait: a pending count out of range %0d write, %0d read; quiet runs %0d write, %0d read; %0d cycles with one direction synchronised alone",
+        n_w_pending_out, n_r_pending_out, n_w_sync_quiet, n_r_sync_quiet, n_sync_apart);
     if (checks == 0) fail("nothing was checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
