@@ -95,6 +95,9 @@ static struct {
     uint64_t       fetch_pc;
     unsigned       fetch_epoch;
     fetched_t      fetched;          /* fetch-to-decode register (fetch-to-execute on two stages) */
+    fetched_t      buffered;         /* a redirect's target, fetched behind an old-epoch instruction kept in decode */
+    int            hold_stale;       /* percent: decode waits on an old-epoch instruction while a redirect is pending */
+    uint32_t       hold_rng;
     unsigned       exec_epoch;
     int            halted;
     int            pending;          /* a redirect whose target has not been fetched yet */
@@ -593,6 +596,22 @@ static void stop_on_error(const char *what, uint64_t pc)
     core.count = 0;
     core.pending = 0;
     core.fetched.valid = 0;
+    core.buffered.valid = 0;
+}
+
+/* A legal decode stall: an instruction fetched before a pending redirect waits in decode, so
+   that it is still there when the target is fetched and issues, old epoch, at pipe_empty. */
+static int stale_waits(void)
+{
+    uint32_t state = core.hold_rng;
+    if (core.hold_stale <= 0 || !core.pending || !core.fetched.valid || core.fetched.epoch == core.exec_epoch)
+        return 0;
+    /* a generator of its own, so that the program's memory latencies stay those of the default */
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    core.hold_rng = state;
+    return (int)(state % 100u) < core.hold_stale;
 }
 
 static void note_completion(const slot_t *slot, cycle_info_t *info, tap_pins_t *pins)
@@ -903,7 +922,7 @@ static void stage_execute_two(tap_pins_t *pins, cycle_info_t *info)
     }
     if (fire_duplicate_retire(pins, info))
         return;
-    if (core.halted || !core.fetched.valid)
+    if (core.halted || !core.fetched.valid || stale_waits())
         return;
     core_decode(core.fetched.instr, core.cfg.xlen, &dec);
     issue(&dec, pins);
@@ -968,7 +987,8 @@ static void stage_decode_three(tap_pins_t *pins, cycle_info_t *info)
 {
     core_decoded_t dec;
     int hazard, room, fault;
-    if (core.halted || !core.fetched.valid || info->dup_fired || dup_retire_due() || system_in_flight())
+    if (core.halted || !core.fetched.valid || info->dup_fired || dup_retire_due() || system_in_flight() ||
+        stale_waits())
         return;
     core_decode(core.fetched.instr, core.cfg.xlen, &dec);
     hazard = raw_hazard(&dec, info);
@@ -1008,11 +1028,20 @@ static void stage_decode_three(tap_pins_t *pins, cycle_info_t *info)
    until then fetch runs on sequentially with the old epoch. */
 static void stage_fetch(tap_pins_t *pins)
 {
+    int keep = 0;
     if (core.halted)
         return;
+    if (core.buffered.valid && !core.fetched.valid) {
+        core.fetched = core.buffered;
+        core.buffered.valid = 0;
+        return;
+    }
     if (core.pending && core.cycle == core.target_fetch_cycle) {
-        /* The redirect fetch drops fetch's own old-epoch instruction that decode has not taken. */
-        core.fetched.valid = 0;
+        /* The redirect fetch drops fetch's own old-epoch instruction that decode has not taken,
+           or, in the front end that keeps it, fetches the target into the buffer behind it. */
+        keep = core.hold_stale > 0 && core.fetched.valid && !core.misdirect;
+        if (!keep)
+            core.fetched.valid = 0;
         core.fetch_epoch = core.exec_epoch;
         pins->fetch_valid = 1;
         pins->fetch_epoch = (uint8_t)core.fetch_epoch;
@@ -1031,6 +1060,14 @@ static void stage_fetch(tap_pins_t *pins)
         pins->fetch_epoch = (uint8_t)core.fetch_epoch;
     }
     pins->fetch_pc = core.fetch_pc;
+    if (keep) {
+        core.buffered.valid = 1;
+        core.buffered.pc = core.fetch_pc;
+        core.buffered.instr = fetch_word(core.fetch_pc);
+        core.buffered.epoch = core.fetch_epoch;
+        core.fetch_pc = to_xlen(core.fetch_pc + 4);
+        return;
+    }
     core.fetched.valid = 1;
     core.fetched.pc = core.fetch_pc;
     core.fetched.instr = fetch_word(core.fetch_pc);
@@ -1246,6 +1283,9 @@ int core_init(const core_config_t *cfg, const char *elf_path)
     }
     core.epoch_mask = (1u << cfg->epoch_w) - 1;
     core.rng = cfg->seed != 0 ? cfg->seed : 0x9e3779b9u;
+    core.hold_rng = core.rng ^ 0x85ebca6bu;
+    if (core.hold_rng == 0)
+        core.hold_rng = 1;   /* xorshift's one fixed point */
     if (load_elf(elf_path) != 0) {
         free(core.mem);
         free(core.mem_image);
@@ -1300,6 +1340,7 @@ int core_armed_count(int place)
 }
 
 void core_set_passes(int passes) { core.passes = passes < 1 ? 1 : passes; }
+void core_set_hold_stale(int percent) { core.hold_stale = percent < 0 ? 0 : percent > 100 ? 100 : percent; }
 int  core_pass(void)             { return core.pass; }
 int  core_untracked(void)        { return core.untracked_mode; }
 int  core_raw_paused(void)       { return core.raw_paused; }

@@ -94,6 +94,11 @@ int      core_elf_xlen(const char *elf_path); /* 32 or 64 from the ELF class, 0 
 /* Runs the program 'passes' times (1 by default): each ECALL but the last redirects to the
    entry point and restores the registers and memory of the loaded image. */
 void     core_set_passes(int passes);
+/* A front end that keeps an instruction fetched before a redirect in decode through the target
+   fetch (the target waits in a buffer behind it) and stalls decode on it, percent of the cycles a
+   redirect is pending; the old epoch drops it in execute, so it may issue at pipe_empty. 0 (off) is
+   the default that core_init sets. */
+void     core_set_hold_stale(int percent);
 int      core_pass(void);                  /* the pass now running, from 0 */
 int      core_untracked(void);             /* a gap open or the fallback (STATUS.UNTRACKED) as the model follows it */
 int      core_raw_paused(void);            /* RAW paused (an overrun not yet drained), as the model follows it */

@@ -7,6 +7,9 @@ TB_DIR      := tests/tb
 TB_BUILD    := $(BUILD)/tb
 TB_TIMEOUT  ?= 300
 TB_SV       := $(TB_DIR)/tb_top.sv
+# the arming probe, bound into tb_top; it reads the monitor's arming signals, so the gate-level
+# benches, whose netlists have none, leave it out
+TB_PROBE_SV := $(TB_DIR)/tb_arm_probe.sv
 TB_C        := $(TB_DIR)/tb_dpi.c $(TB_DIR)/tb_scripts.c $(TB_DIR)/tb_inject.c tests/model/monitor_ref.c \
                tests/model/core_model.c
 TB_H        := $(TB_DIR)/tb_scripts.h $(TB_DIR)/tb_inject.h tests/model/monitor_ref.h tests/model/core_model.h \
@@ -44,14 +47,14 @@ TB_BYPASS_release_large := 2
 TB_BYPASS_spare0     := 0
 
 # The build always leaves a status file, so that every run can write its result.
-$(TB_BUILD)/%/build.status: $(RTL_FILES) $(SVA_FILES) $(TB_SV) $(TB_C) $(TB_H) $(TB_DIR)/tb.mk
+$(TB_BUILD)/%/build.status: $(RTL_FILES) $(SVA_FILES) $(TB_SV) $(TB_PROBE_SV) $(TB_C) $(TB_H) $(TB_DIR)/tb.mk
 	@mkdir -p $(@D)/obj
 	@log=$(@D)/build.log; lib=$(abspath $(@D))/libtbmodel.a; rm -f $@ $(@D)/Vtb_top $(@D)/obj/Vtb_top $$lib; \
 	if { for src in $(TB_C); do \
 	       $(TB_CC) $(TB_CFLAGS) -c $$src -o $(@D)/obj/$$(basename $$src .c).o || exit 1; \
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(TB_C:.c=.o))); } > $$log 2>&1 \
 	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(TB_VFLAGS) $(TB_PARAMS_$*) --top-module tb_top -Mdir $(@D)/obj -o Vtb_top \
-	        $(RTL_FILES) $(SVA_FILES) $(TB_SV) $$lib >> $$log 2>&1 \
+	        $(RTL_FILES) $(SVA_FILES) $(TB_SV) $(TB_PROBE_SV) $$lib >> $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_top $(@D)/Vtb_top && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \
 	else \
@@ -344,6 +347,67 @@ TB_ARM_SCRIPTS := arm_reenable arm_reset arm_two_stage unknown_wb
 $(foreach script,$(TB_ARM_SCRIPTS),$(eval $(call tb_test,default,script_$(script),,+test=script +script=$(script) +seed=31)))
 $(foreach script,$(TB_ARM_SCRIPTS),$(eval $(call tb_test,misc,script_$(script),,+test=script +script=$(script) +seed=32)))
 $(foreach script,arm_reenable unknown_wb,$(eval $(call tb_test,small,script_$(script),,+test=script +script=$(script) +seed=33)))
+
+# ---- the arming probe: fault-free programs with CTRL.ENABLE written 0 and then 1 and monitor
+# resets of 1 to 3 cycles at random points, half of them right after a taken redirect, while the
+# core runs; tb_arm_probe.sv fails the run on any violation pulse but those of the
+# specification's limitation after a monitor reset, and counts the arming events by their
+# first issue. At EPOCH_W 1 (REDIRECT_LAT 1), 3 and 4 (REDIRECT_LAT 3), each run arming at least
+# 20 times (release_large's three-stage core drains only at the end of its program, so it runs
+# the two-stage one); last, so that the seeds of the runs above stay. The runs named _hold have
+# the core model's decode hold an old-epoch instruction through the target fetch in half the
+# redirect-pending cycles (+hold_stale=50), so that it issues at pipe_empty, the case the
+# specification's arming rule is for; the others drop it at the target fetch.
+TB_ARM_PROBE_ARGS := +test=program +arm_probe +arm_toggles=40 +arm_resets
+TB_ARM_HOLD := 50
+# $(call tb_arm_probe,config,xlen,program,passes,stages,mem_lat,hold percent or empty)
+tb_arm_probe = $(call tb_test,$(1),arm_probe_$(3)_s$(5)$(if $(7),_hold),$(CASES_OUT)/$(2)/$(3).elf,$(TB_ARM_PROBE_ARGS) \
+  +arm_probe_min=20 +passes=$(4) +stages=$(5) +mem_lat=$(6) $(if $(7),+hold_stale=$(7)) +seed=$(words $(TEST_RESULTS)) \
+  +tready=$(call tb_pick,x $(TEST_RESULTS),$(TB_TREADY)))
+$(foreach stages,2 3,\
+  $(eval $(call tb_arm_probe,default,rv32,branch_loops,2,$(stages),3,$(if $(filter 2,$(stages)),$(TB_ARM_HOLD)))) \
+  $(eval $(call tb_arm_probe,default,rv32,random_2,12,$(stages),2,$(if $(filter 3,$(stages)),$(TB_ARM_HOLD)))) \
+  $(eval $(call tb_arm_probe,misc,rv32,calls,1,$(stages),4,$(if $(filter 3,$(stages)),$(TB_ARM_HOLD)))))
+$(eval $(call tb_arm_probe,release_large,rv64,random_6,12,2,3,$(TB_ARM_HOLD)))
+$(eval $(call tb_arm_probe,release_large,rv64,calls,1,2,2))
+
+# ---- make tb-arming-probe, outside make test (two builds of its own): the arming probe over every
+# program on both pipelines at REDIRECT_LAT 1, 2 and 3 and EPOCH_W 1, 2, 3 and 4, each run arming
+# at least once, with the totals of the probe's counts; each program of a set runs _hold (with
+# +hold_stale) on one of its two pipelines, so half of the runs, and half of each pipeline's
+TB_PARAMS_arm_lat2 := -GEPOCH_W=2 -GREDIRECT_LAT=2
+TB_PARAMS_arm_ew4  := -GEPOCH_W=4 -GREDIRECT_LAT=1
+TB_ARM_SAVED := $(TEST_RESULTS)
+tb_arm_passes = $(if $(findstring random_,$(1)),12,2)
+# $(call tb_arm_sweep,config,elf,stages): memory latency, tready and the hold drawn by the sweep's
+# own count (the hold's cycle of four: the three-stage run of one program, the two-stage of the next)
+TB_ARM_DONE :=
+define tb_arm_sweep
+TB_ARM_DONE += x
+$(call tb_arm_sweep_run,$(1),$(2),$(3),$(filter-out 0,$(call tb_pick,x $(TB_ARM_DONE),0 $(TB_ARM_HOLD) $(TB_ARM_HOLD) 0)))
+endef
+# $(call tb_arm_sweep_run,config,elf,stages,hold percent or empty)
+tb_arm_sweep_run = $(call tb_test,$(1),arm_sweep_$(basename $(notdir $(2)))_s$(3)$(if $(4),_hold),$(2),$(TB_ARM_PROBE_ARGS) \
+  +arm_probe_min=1 +passes=$(call tb_arm_passes,$(2)) +stages=$(3) +mem_lat=$(call tb_pick,x $(TB_ARM_DONE),1 2 3 5 8) \
+  $(if $(4),+hold_stale=$(4)) +seed=$(words $(TEST_RESULTS)) +tready=$(call tb_pick,x $(TB_ARM_DONE),$(TB_TREADY)))
+$(foreach config,default arm_lat2 arm_ew4 misc,$(foreach elf,$(CASES_ELF32),$(foreach stages,2 3,\
+  $(eval $(call tb_arm_sweep,$(config),$(elf),$(stages))))))
+$(foreach elf,$(CASES_ELF64),$(foreach stages,2 3,$(eval $(call tb_arm_sweep,release_large,$(elf),$(stages)))))
+TB_ARM_SWEEP := $(filter-out $(TB_ARM_SAVED),$(TEST_RESULTS))
+TEST_RESULTS := $(TB_ARM_SAVED)
+
+# $(call tb_arm_totals,label,results): the sum of the probe's counts over the runs' logs
+tb_arm_totals = grep -h "^arm probe: \(arming\|old-epoch\)" $(subst $(RESULTS)/,$(LOGS)/,$(2:.result=.log)) | \
+	  tr -c '0-9\n' ' ' | \
+	  awk 'NF == 7 { a += $$1; r += $$2; d += $$3; f += $$5; } NF == 5 { o += $$1; od += $$2; k += $$3; e += $$4; x += $$5; } \
+	  END { printf "$(1): %d runs, arming events %d (%d after a monitor reset, %d near a redirect), first issues %d; old-epoch first issues %d (%d near a redirect); known limitation %d (%d pulses excused); false violations %d\n", \
+	    $(words $(2)), a, r, d, f, o, od, k, e, x }'
+.PHONY: tb-arming-probe
+tb-arming-probe: $(TB_ARM_SWEEP)
+	@cat $(TB_ARM_SWEEP) | sort | uniq -c; \
+	$(call tb_arm_totals,arming probe,$(TB_ARM_SWEEP)); \
+	$(call tb_arm_totals,arming probe (_hold runs),$(filter %_hold.result,$(TB_ARM_SWEEP))); \
+	! grep -qv PASS $(TB_ARM_SWEEP)
 
 # every top-level run of this file (the detection table over them: detect-table)
 .PHONY: tb

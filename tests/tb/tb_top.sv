@@ -108,6 +108,11 @@ module tb_top #(
     input longint seen
   );
   import "DPI-C" function int tb_detect_write(input string path);
+  // the core model runs its program this many times (+passes=N, for longer clean runs)
+  import "DPI-C" function void core_set_passes(input int passes);
+  // percent of the redirect-pending cycles in which decode holds an old-epoch instruction, kept
+  // through the target fetch, so that it issues at pipe_empty (+hold_stale=N, 0 by default)
+  import "DPI-C" function void core_set_hold_stale(input int percent);
 
   // ------------------------------------------------------------------ constants
   localparam int SRC_IDLE = 0, SRC_CORE = 1, SRC_SCRIPT = 2;
@@ -279,6 +284,17 @@ module tb_top #(
   bit register_ops;
   bit session_ops;
   bit reset_ops;
+  // arming stimulus of a program run: a disable and enable pair (or, with arm_resets, a monitor
+  // reset of 1 to 3 cycles) after every up to arm_toggle_gap cycles, half of them right after a
+  // taken redirect on the pins
+  int arm_toggle_gap;
+  int program_passes;
+  int hold_stale_percent;
+  bit arm_resets;
+  longint arm_toggles;
+  longint arm_toggles_at_redirect;
+  longint arm_resets_done;
+  longint arm_resets_at_redirect;
   int fuzz_cycles;
   bit has_mode;
   bit [31:0] mode_value;
@@ -1274,10 +1290,53 @@ module tb_top #(
     write_ok(A_CTRL, 32'h1);
   endtask
 
+  // Waits, up to a limit, for a cycle whose pins carry a taken redirect.
+  task automatic wait_taken_redirect(input int limit);
+    for (int waited = 0; waited < limit && !tb_core_done(); waited++) begin
+      @(negedge clk);
+      if (tap_exec_fire === 1'b1 && tap_exec_redirect === 1'b1 && tap_exec_kill === 1'b0) return;
+    end
+  endtask
+
+  // One arming event for a program run: CTRL.ENABLE written 0 and then 1 (random gap, sometimes
+  // none), or a monitor reset of 1 to 3 cycles with the core running; half of them in the cycle
+  // after a taken redirect, so that the monitor arms again while the front end refills.
+  task automatic random_arm_op();
+    bit at_redirect = rnd() % 2 == 0;
+    if (arm_resets && rnd() % 3 == 0) begin
+      wait_bus_idle();
+      if (at_redirect) wait_taken_redirect(2000);
+      reset_left = rnd_range(1, 3);
+      wait_cycles(reset_left + 1);
+      bus_pause = 0;
+      arm_resets_done++;
+      if (at_redirect) arm_resets_at_redirect++;
+      return;
+    end
+    if (at_redirect && rnd() % 2 == 0) begin
+      // the session ends at the redirect and arming is asked for right behind it
+      wait_taken_redirect(2000);
+      write_ok(A_CTRL, 32'h0);
+    end else begin
+      write_ok(A_CTRL, 32'h0);
+      if (at_redirect) wait_taken_redirect(2000);
+      else wait_cycles(rnd_range(0, 8));
+    end
+    write_ok(A_CTRL, 32'h1);
+    arm_toggles++;
+    if (at_redirect) arm_toggles_at_redirect++;
+  endtask
+
   // Background STATUS and counter reads while the program runs.
   task automatic poll_while_running(input longint until_core_cycle);
     bit [31:0] data;
     while (!tb_core_done() && (until_core_cycle < 0 || tb_core_cycle() < until_core_cycle)) begin
+      if (arm_toggle_gap > 0) begin
+        wait_cycles(rnd_range(0, arm_toggle_gap));
+        if (!tb_core_done()) random_arm_op();
+        if (tb_core_error() != "") $fatal(1, "core model stopped: %s", tb_core_error());
+        continue;
+      end
       wait_cycles(rnd_range(5, 60));
       if (register_ops) random_register_op();
       else if (poll_enable) begin
@@ -1397,6 +1456,14 @@ module tb_top #(
     $display(
         "figures: trig_in pulses %0d (cross-triggers %0d), trigger pulses %0d, bad ts_value steps %0d (%0d in a CLEAR_TS_STEP cycle)",
         trig_pulses, cross_triggers, dut_triggers, ts_glitches, ts_clears_kept);
+    if (arm_toggle_gap > 0)
+      $display(
+          "figures: enable toggles %0d (%0d at a redirect), monitor resets %0d (%0d at a redirect)",
+          arm_toggles,
+          arm_toggles_at_redirect,
+          arm_resets_done,
+          arm_resets_at_redirect
+      );
   endtask
 
   // Every record of the run against the core model: one RETIRE per retired instruction,
@@ -2149,6 +2216,12 @@ module tb_top #(
     session_ops = $test$plusargs("session_ops");
     reset_ops = $test$plusargs("reset_ops");
     if (!$value$plusargs("fuzz_cycles=%d", fuzz_cycles)) fuzz_cycles = 0;
+    if (!$value$plusargs("arm_toggles=%d", arm_toggle_gap)) arm_toggle_gap = 0;
+    arm_resets = $test$plusargs("arm_resets");
+    arm_toggles = 0;
+    arm_toggles_at_redirect = 0;
+    arm_resets_done = 0;
+    arm_resets_at_redirect = 0;
     tb_script_request_length(fuzz_cycles);
     rng_state = 32'(seed) * 32'h9E3779B1 + 32'h7F4A7C15;
     if (rng_state == 0) rng_state = 1;
@@ -2187,6 +2260,13 @@ module tb_top #(
         seed
     );
     if (rc != 0) $fatal(1, "setup failed: %s", tb_setup_error());
+    if ($value$plusargs("passes=%d", program_passes) && elf_path != "")
+      core_set_passes(program_passes);
+    if ($value$plusargs("hold_stale=%d", hold_stale_percent) && elf_path != "") begin
+      core_set_hold_stale(hold_stale_percent);
+      $display("core: decode holds old-epoch instructions in %0d%% of the redirect-pending cycles",
+               hold_stale_percent);
+    end
     $display(
         "test %s: elf '%s' script '%s' stages %0d mem_lat %0d seed %0d tready %s faults '%s' random %0d",
         test_name, elf_path, script_name, core_stages, mem_latency, seed, tready_name, fault_spec,

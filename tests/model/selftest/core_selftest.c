@@ -2,7 +2,8 @@
    checking each program's own verdict, architectural agreement across configurations and the
    tap contract on every cycle; then each fault kind, checking its ground truth against the pins;
    then repeated passes, and faults placed back to back, in pairs, on spare-slot entries and in
-   the untracked mode, with the model's overrun bits checked against this checker's own view. */
+   the untracked mode, with the model's overrun bits checked against this checker's own view;
+   then the front end that holds an old-epoch instruction until pipe_empty. */
 #include "core_model.h"
 #include "core_decode.h"
 
@@ -20,6 +21,7 @@
 #define RESULT_REG       10         /* a0: each program leaves 0 here on pass */
 #define SPEC_FAULT_LIMIT 4
 #define PASSES           3          /* the multi-pass runs */
+#define HOLD_STALE       50         /* percent of the redirect-pending cycles decode holds an old-epoch instruction */
 
 /* ---- a pin-level checker after the specification's monitor rules --------------------------- */
 
@@ -391,6 +393,7 @@ typedef struct {
     uint64_t first_flag_cycle;
     int      any_flag;
     int      reached_untracked;    /* the checker saw the untracked mode */
+    int      old_epoch_at_empty;   /* issues at pipe_empty of another epoch than the last fetch */
 } run_result_t;
 
 static void describe(char *out, size_t size, const char *path, const core_config_t *cfg)
@@ -431,6 +434,7 @@ static int expected_class(fault_kind_t k)
 /* A run: the passes and the faults armed before the first cycle. */
 typedef struct {
     int          passes;
+    int          hold_stale;
     int          count;
     fault_kind_t kind[SPEC_FAULT_LIMIT];
     uint64_t     not_before[SPEC_FAULT_LIMIT];
@@ -487,6 +491,7 @@ static void run_spec(const char *path, const core_config_t *cfg, const run_spec_
         return;
     }
     core_set_passes(spec->passes);
+    core_set_hold_stale(spec->hold_stale);
     for (int i = 0; i < spec->count; i++)
         core_arm_fault_at(spec->kind[i], spec->not_before[i], spec->place[i]);
     checker_init(&ck, cfg, strict);
@@ -495,6 +500,8 @@ static void run_spec(const char *path, const core_config_t *cfg, const run_spec_
         int records_before = core_fault_count();
         unsigned cls;
         core_step(&pins);
+        result->old_epoch_at_empty += pins.pipe_empty && pins.decode_fire && ck.fetched_any &&
+                                      (pins.decode_epoch & ck.epoch_mask) != ck.last_fetch_epoch;
         cls = check_cycle(&ck, now, &pins);
         result->reached_untracked |= ck.untracked;
         for (int i = records_before; i < core_fault_count(); i++)
@@ -623,6 +630,7 @@ int main(int argc, char **argv)
     int fired[FAULT_KIND_COUNT] = { 0 }, fault_runs[FAULT_KIND_COUNT] = { 0 };
     int fired_two_stage[FAULT_KIND_COUNT] = { 0 };
     int deep_untracked = 0;
+    int hold_old_epoch = 0;
     int fired_places[3] = { 0 }, untracked_faults = 0, spare_faults = 0;
     char name[512];
 
@@ -847,6 +855,40 @@ int main(int argc, char **argv)
                         spare_faults += (core_fault(i)->situation & FAULT_AT_SPARE_INSTR) != 0 && !overfill;
                     }
                 }
+
+        /* The front end that keeps an old-epoch instruction in decode through the target fetch:
+           a fault-free run on the tap contract and the monitor rules, the program's own result,
+           and the old-epoch issues at pipe_empty that the holds are for. */
+        for (int stages = 2; stages <= 3; stages++)
+            for (int lat = 1; lat <= 3; lat++) {
+                core_config_t cfg;
+                run_spec_t spec;
+                memset(&cfg, 0, sizeof cfg);
+                memset(&spec, 0, sizeof spec);
+                cfg.xlen = xlen;
+                cfg.stages = stages;
+                cfg.bypass = lat - 1;
+                cfg.redirect_lat = lat;
+                cfg.sb_size = stages == 2 ? 1 : 1 + lat;
+                cfg.sb_spare = 2;
+                cfg.epoch_w = lat == 1 ? 1 : 1 + stages;
+                cfg.mem_lat_max = 1 + lat;
+                cfg.seed = 911u + (unsigned)(stages * 3 + lat);
+                spec.passes = 2;
+                spec.hold_stale = HOLD_STALE;
+                runs++;
+                run_spec(path, &cfg, &spec, &result);
+                describe(name, sizeof name, path, &cfg);
+                if (!result.ok) {
+                    printf("FAIL %s hold_stale %d: %s\n", name, HOLD_STALE, result.why);
+                    failures++;
+                } else if (memcmp(base.regs, result.regs, sizeof result.regs) != 0 ||
+                           result.retired != 2 * base.retired) {
+                    printf("FAIL %s hold_stale %d: state or retire count differs from one pass\n", name, HOLD_STALE);
+                    failures++;
+                }
+                hold_old_epoch += result.old_epoch_at_empty;
+            }
     }
     printf("placed faults fired: %d back to back, %d paired; %d on untracked instructions, %d on spare-slot "
            "entries\n", fired_places[FAULT_PLACE_BACK_TO_BACK], fired_places[FAULT_PLACE_WITH_OTHER],
@@ -870,6 +912,11 @@ int main(int argc, char **argv)
     if (2 * deep_untracked < fired[FAULT_SB_DEEP_OVERFILL]) {
         printf("FAIL fault %s reached the untracked mode in fewer than half its runs\n",
                fault_name(FAULT_SB_DEEP_OVERFILL));
+        failures++;
+    }
+    printf("hold_stale %d: %d old-epoch issues at pipe_empty\n", HOLD_STALE, hold_old_epoch);
+    if (hold_old_epoch == 0) {
+        printf("FAIL hold_stale never issued an old-epoch instruction at pipe_empty\n");
         failures++;
     }
     /* on two stages a RAW fault is an issue behind a waiting load */

@@ -1,0 +1,353 @@
+// Arming probe, bound into the top-level testbench: on a fault-free run every violation pulse is
+// false, whatever the reference predicts, except in the session of the limitation the
+// specification's Arming section leaves (a first issue of an old epoch with no fetch captured
+// since the monitor reset, taken as right-path), which is detected, counted and reported. It
+// also counts the arming events by their first issue. On with +arm_probe.
+
+module tb_arm_probe #(
+    parameter int XLEN         = 32,
+    parameter int EPOCH_W      = 1,
+    parameter int REDIRECT_LAT = 1
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               tap_fetch_valid,
+    input logic [EPOCH_W-1:0] tap_fetch_epoch,
+    input logic               tap_decode_fire,
+    input logic [   XLEN-1:0] tap_decode_pc,
+    input logic [EPOCH_W-1:0] tap_decode_epoch,
+    input logic               tap_exec_fire,
+    input logic               tap_exec_kill,
+    input logic               tap_exec_redirect,
+    input logic [        7:0] violation_pulse,
+    // the monitor's arming cycle, checking-active cycle and captured issue
+    input logic               arm_start,
+    input logic               check_active,
+    input logic               cap_decode_fire
+);
+
+  localparam int RING = 1024;  // completions kept for a first issue captured after its own
+  localparam int REPORT_LIMIT = 8;
+  // a session armed this many cycles after a taken redirect arms while the front end refills
+  localparam int REFILL_SPAN = REDIRECT_LAT + 4;
+
+  typedef struct {
+    int unsigned id;
+    longint cycle;
+    longint mon_cycle;
+    longint arm_cycle;
+    bit [XLEN-1:0] pc;
+    bit [EPOCH_W-1:0] epoch;
+    bit fetch_seen;  // a fetch was captured since the reset, in a cycle before the issue's
+    bit [EPOCH_W-1:0] fetch_epoch;
+    bit in_arming_cycle;
+    bit near_redirect;  // armed within REFILL_SPAN cycles of a taken redirect
+    bit first_since_reset;  // the session is the first since the monitor reset
+    bit [7:0] excused_classes;
+    bit resolved;
+    bit old_epoch;  // the core drops it: it completes with kill
+    bit excused;
+  } first_issue_t;
+
+  typedef struct {
+    longint cycle;
+    longint mon_cycle;
+    bit [7:0] classes;
+    int session;
+  } violation_t;
+
+  bit enabled;
+  // the monitor has come out of a reset (its outputs are undefined before the first one)
+  bit live;
+  bit prev_rst_n;
+  longint cycle;  // clock cycles since the start of the run
+  longint mon_cycle;  // cycles since the monitor's reset ended (cycle 0 the first)
+  // the core's in-order stream on the pins: each issue numbered, completions in order
+  int unsigned next_id;
+  int unsigned in_flight[$];
+  int unsigned ring_id[RING];
+  bit ring_valid[RING];
+  bit ring_kill[RING];
+  // the pins of the previous cycle as the capture stage holds them now
+  bit cap_issue_valid;
+  int unsigned cap_issue_id;
+  bit [XLEN-1:0] cap_issue_pc;
+  bit [EPOCH_W-1:0] cap_issue_epoch;
+  bit cap_fetch_valid;
+  bit [EPOCH_W-1:0] cap_fetch_epoch;
+  // the fetch side since the monitor's reset
+  bit fetch_seen;
+  bit [EPOCH_W-1:0] fetch_epoch;
+  // sessions
+  int session;
+  bit awaiting_first;
+  longint arm_cycle;
+  bit arm_near_redirect;
+  bit arm_first_since_reset;
+  int unresolved[$];  // sessions whose first issue has not completed yet
+  int prev_cycle_session;  // the session of the previous capture cycle, -1 for none
+  bit armed_since_reset;
+  longint last_redirect;
+  first_issue_t first[int];
+  violation_t pending[$];
+  // figures
+  longint arms, arms_after_reset, arms_after_redirect, first_issues, first_in_arming_cycle;
+  longint first_old, first_old_after_redirect, first_epoch_differs, known_cases, excused_pulses;
+  longint false_pulses;
+  int min_arms;
+
+  initial begin
+    enabled = $test$plusargs("arm_probe");
+    live = 0;
+    prev_rst_n = 1;
+    cycle = 0;
+    mon_cycle = 0;
+    next_id = 0;
+    foreach (ring_valid[k]) ring_valid[k] = 0;
+    cap_issue_valid = 0;
+    cap_fetch_valid = 0;
+    fetch_seen = 0;
+    session = 0;
+    awaiting_first = 0;
+    prev_cycle_session = -1;
+    armed_since_reset = 0;
+    last_redirect = -1000;
+    arm_cycle = 0;
+    arm_near_redirect = 0;
+    arm_first_since_reset = 0;
+    arms = 0;
+    arms_after_reset = 0;
+    arms_after_redirect = 0;
+    first_issues = 0;
+    first_in_arming_cycle = 0;
+    first_old = 0;
+    first_old_after_redirect = 0;
+    first_epoch_differs = 0;
+    known_cases = 0;
+    excused_pulses = 0;
+    false_pulses = 0;
+  end
+
+  function automatic string class_names(input bit [7:0] vec);
+    string names[8] = '{
+        "RAW",
+        "STALE_REG",
+        "STALE_MEM",
+        "REDIRECT",
+        "PCSEQ",
+        "ORPHAN",
+        "OVERRUN",
+        "LOST_WB"
+    };
+    string text = "";
+    for (int b = 0; b < 8; b++) if (vec[b]) text = {text, (text == "") ? "" : "+", names[b]};
+    return (text == "") ? "none" : text;
+  endfunction
+
+  // A pulse is false unless its session's first issue is the specification's limitation.
+  function automatic void judge(input violation_t v);
+    if (v.session >= 0 && first.exists(v.session) && first[v.session].excused) begin
+      excused_pulses++;
+      first[v.session].excused_classes |= v.classes;
+      return;
+    end
+    false_pulses++;
+    if (v.session >= 0 && first.exists(v.session)) begin
+      first_issue_t f = first[v.session];
+      $display(
+          "arm probe: FALSE violation %s raised in capture cycle %0d (monitor cycle %0d), session %0d armed at cycle %0d; first issue pc %h epoch %0d at cycle %0d (%s, fetch epoch %0d%s)",
+          class_names(v.classes), v.cycle, v.mon_cycle, v.session, f.arm_cycle, f.pc, f.epoch,
+          f.cycle, f.old_epoch ? "old epoch, killed" : "right path", f.fetch_epoch,
+          f.fetch_seen ? "" : ", no fetch captured since the reset");
+    end else begin
+      $display(
+          "arm probe: FALSE violation %s raised in capture cycle %0d (monitor cycle %0d), session %0d before its first issue",
+          class_names(v.classes), v.cycle, v.mon_cycle, v.session);
+    end
+    $fatal(1, "arm probe: a fault-free run raised a violation");
+  endfunction
+
+  // The core completed a session's first issue: its path is known, and so is the excuse.
+  function automatic void resolve(input int s, input bit killed);
+    violation_t keep[$];
+    first[s].resolved = 1;
+    first[s].old_epoch = killed;
+    // the limitation, exactly: the first session after a monitor reset, whose first issue, at
+    // the first pipe_empty (the arming cycle) with no fetch captured since the reset, is of an
+    // old epoch
+    first[s].excused = killed && !first[s].fetch_seen && first[s].in_arming_cycle &&
+        first[s].first_since_reset;
+    if (killed) begin
+      first_old++;
+      if (first[s].near_redirect) first_old_after_redirect++;
+    end
+    if (first[s].excused) begin
+      known_cases++;
+      if (known_cases <= longint'(REPORT_LIMIT))
+        $display(
+            "arm probe: known limitation at cycle %0d (monitor cycle %0d): first issue pc %h of old epoch %0d with no fetch captured since the monitor reset, taken as right-path",
+            first[s].cycle,
+            first[s].mon_cycle,
+            first[s].pc,
+            first[s].epoch
+        );
+    end
+    foreach (pending[k]) begin
+      if (pending[k].session == s) judge(pending[k]);
+      else keep.push_back(pending[k]);
+    end
+    pending = keep;
+  endfunction
+
+  always @(posedge clk) begin
+    if (enabled) begin
+      automatic int this_session = -1;
+      // violation_pulse now holds the classes of the previous capture cycle
+      if (rst_n && !prev_rst_n) live = 1;
+      prev_rst_n = rst_n;
+      if (live && violation_pulse != 0) begin
+        automatic violation_t v;
+        v.cycle = cycle - 1;
+        v.mon_cycle = mon_cycle - 1;
+        v.classes = violation_pulse;
+        v.session = prev_cycle_session;
+        if (v.session >= 0 && first.exists(v.session) && !first[v.session].resolved)
+          pending.push_back(v);
+        else judge(v);
+      end
+      // the capture cycle: arming, the first issue, the fetch side
+      if (!rst_n || !live) begin
+        fetch_seen = 0;
+        awaiting_first = 0;
+        armed_since_reset = 0;
+      end else begin
+        if (cap_decode_fire !== cap_issue_valid)
+          $fatal(
+              1,
+              "arm probe: cycle %0d: the captured issue is not the pins of the cycle before",
+              cycle
+          );
+        if (arm_start === 1'b1) begin
+          session++;
+          arms++;
+          if (!armed_since_reset) arms_after_reset++;
+          arm_near_redirect = cycle - last_redirect <= longint'(REFILL_SPAN);
+          arm_first_since_reset = !armed_since_reset;
+          if (arm_near_redirect) arms_after_redirect++;
+          armed_since_reset = 1;
+          awaiting_first = 1;
+          arm_cycle = cycle;
+        end
+        if (check_active === 1'b1) this_session = session;
+        else awaiting_first = 0;
+        if (awaiting_first && cap_issue_valid) begin
+          automatic first_issue_t f;
+          automatic int slot = int'(cap_issue_id % RING);
+          f.id = cap_issue_id;
+          f.cycle = cycle;
+          f.mon_cycle = mon_cycle;
+          f.arm_cycle = arm_cycle;
+          f.pc = cap_issue_pc;
+          f.epoch = cap_issue_epoch;
+          f.fetch_seen = fetch_seen;
+          f.fetch_epoch = fetch_epoch;
+          f.in_arming_cycle = arm_start;
+          f.near_redirect = arm_near_redirect;
+          f.first_since_reset = arm_first_since_reset;
+          f.excused_classes = 0;
+          f.resolved = 0;
+          f.old_epoch = 0;
+          f.excused = 0;
+          first[session] = f;
+          awaiting_first = 0;
+          first_issues++;
+          if (arm_start) first_in_arming_cycle++;
+          if (fetch_seen && fetch_epoch != cap_issue_epoch) first_epoch_differs++;
+          if (ring_valid[slot] && ring_id[slot] == cap_issue_id) resolve(session, ring_kill[slot]);
+          else unresolved.push_back(session);
+        end
+        if (cap_fetch_valid) begin
+          fetch_seen  = 1;
+          fetch_epoch = cap_fetch_epoch;
+        end
+      end
+      prev_cycle_session = this_session;
+      // the pins of this cycle: the core's stream (it runs through monitor resets), and what
+      // the capture stage takes at this edge
+      if (tap_decode_fire) begin
+        in_flight.push_back(next_id);
+        cap_issue_id = next_id;
+        next_id++;
+      end
+      if (tap_exec_fire && in_flight.size() > 0) begin
+        automatic int unsigned done = in_flight.pop_front();
+        automatic int slot = int'(done % RING);
+        ring_id[slot] = done;
+        ring_valid[slot] = 1;
+        ring_kill[slot] = tap_exec_kill;
+        for (int k = unresolved.size() - 1; k >= 0; k--) begin
+          automatic int s = unresolved[k];
+          if (first[s].id == done) begin
+            resolve(s, tap_exec_kill);
+            unresolved.delete(k);
+          end
+        end
+        if (tap_exec_redirect && !tap_exec_kill) last_redirect = cycle;
+      end
+      cap_issue_valid = rst_n && tap_decode_fire;
+      cap_issue_pc = tap_decode_pc;
+      cap_issue_epoch = tap_decode_epoch;
+      cap_fetch_valid = rst_n && tap_fetch_valid;
+      cap_fetch_epoch = tap_fetch_epoch;
+      mon_cycle = rst_n ? mon_cycle + 1 : 0;
+      cycle++;
+    end
+  end
+
+  final
+    if (enabled) begin
+      foreach (pending[k]) judge(pending[k]);
+      foreach (first[s])
+      if (first[s].excused)
+        $display(
+            "arm probe: known limitation, session %0d (first issue at cycle %0d): excused %s",
+            s,
+            first[s].cycle,
+            class_names(
+                first[s].excused_classes
+            )
+        );
+      $display(
+          "arm probe: arming events %0d (%0d first after a monitor reset, %0d within %0d cycles of a taken redirect); first issues %0d (%0d in the arming cycle, %0d of another epoch than the captured fetch side)",
+          arms, arms_after_reset, arms_after_redirect, REFILL_SPAN, first_issues,
+          first_in_arming_cycle, first_epoch_differs);
+      $display(
+          "arm probe: old-epoch first issues %0d (%0d armed after a redirect); known limitation %0d (%0d pulses excused); false violations %0d",
+          first_old, first_old_after_redirect, known_cases, excused_pulses, false_pulses);
+      // +arm_probe_min=N: a run that armed fewer times probed too little
+      if ($value$plusargs("arm_probe_min=%d", min_arms) && arms < longint'(min_arms))
+        $fatal(1, "arm probe: %0d arming events, fewer than the %0d asked for", arms, min_arms);
+    end
+
+endmodule
+
+bind tb_top tb_arm_probe #(
+    .XLEN        (XLEN),
+    .EPOCH_W     (EPOCH_W),
+    .REDIRECT_LAT(REDIRECT_LAT)
+) arm_probe (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_fetch_valid  (tap_fetch_valid),
+    .tap_fetch_epoch  (tap_fetch_epoch),
+    .tap_decode_fire  (tap_decode_fire),
+    .tap_decode_pc    (tap_decode_pc),
+    .tap_decode_epoch (tap_decode_epoch),
+    .tap_exec_fire    (tap_exec_fire),
+    .tap_exec_kill    (tap_exec_kill),
+    .tap_exec_redirect(tap_exec_redirect),
+    .violation_pulse  (violation_pulse),
+    .arm_start        (dut.arm_start),
+    .check_active     (dut.check_active),
+    .cap_decode_fire  (dut.cap_decode_fire)
+);
