@@ -20,6 +20,32 @@ UNIT_VFLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 # result, for `make coverage` to merge (coverage/coverage.mk).
 COV_VFLAGS := --coverage-line --coverage-user coverage/testbench.vlt
 RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+1
+# Verilator's run-time library (verilated*.cpp) compiles the same in every build of one set of
+# flags (VFLAGS and COV_VFLAGS): it is compiled once per set, into a folder of VLRT_ROOT named by
+# a hash of the set and the Verilator version, and each test build links those objects, in the
+# same order, instead of compiling its own (some 25 CPU seconds a build). A build that changes
+# the library's own C++ flags (OPT_GLOBAL, -CFLAGS) must not use it.
+VLRT_ROOT ?= $(abspath $(BUILD))/vlrt
+vlrt_dir   = $(VLRT_ROOT)/$(shell printf '%s' '$(strip $(1)) $(shell $(VERILATOR) --version)' | md5sum | cut -c1-12)
+VLRT_DIR  := $(call vlrt_dir,$(VFLAGS) $(COV_VFLAGS))
+VLRT      := $(VLRT_DIR)/vlrt.status
+VLRT_VFLAGS = -MAKEFLAGS "VK_GLOBAL_OBJS= 'LINK=c++ \$$(addprefix $(VLRT_DIR)/,\$$(addsuffix .o,\$$(VM_GLOBAL_FAST) \$$(VM_GLOBAL_SLOW)))'"
+# $(call vlrt_rule,folder,flags): the library of a set, built with a one-module model (a delay and
+# a DPI export, so that the timing and DPI parts are in it) and kept alone.
+define vlrt_rule
+$(1)/vlrt.status:
+	@rm -rf $(1); mkdir -p $(1)/obj
+	@printf '%s\n' 'module vlrt_stub;' '  export "DPI-C" function vlrt_stub_fn;' \
+	  '  function int vlrt_stub_fn();' '    return 0;' '  endfunction' '  initial begin' '    #1;' \
+	  '    $$$$finish;' '  end' 'endmodule' > $(1)/obj/vlrt_stub.sv
+	@if $(VERILATOR) $(2) --top-module vlrt_stub -Mdir $(1)/obj -o Vvlrt_stub $(1)/obj/vlrt_stub.sv \
+	     > $(1)/build.log 2>&1 && $(1)/obj/Vvlrt_stub +verilator+coverage+file+$(1)/obj/coverage.dat >> $(1)/build.log 2>&1; then \
+	  mv $(1)/obj/verilated*.o $(1)/ && rm -rf $(1)/obj && echo PASS > $$@; \
+	else \
+	  echo "Verilator run-time library build failed: see $(1)/build.log"; exit 1; \
+	fi
+endef
+$(eval $(call vlrt_rule,$(VLRT_DIR),$(VFLAGS) $(COV_VFLAGS)))
 # A test build keeps its executable alone: Verilator's precompiled headers, objects and
 # libraries take about 170 MB a build, some 20 GB over the whole suite and its mutants.
 VPRUNE     = find $(1) -type f \( -name '*.gch' -o -name '*.o' -o -name '*.a' -o -name '*.cpp' \) -delete
@@ -65,11 +91,11 @@ TEST_RESULTS += $(UNIT_RESULTS)
 .PHONY: test-unit
 test-unit: $(UNIT_RESULTS)
 
-$(RESULTS)/unit/%.result: tests/unit/%.f $(RTL_FILES) $(SVA_FILES) $(wildcard tests/unit/*/*)
+$(RESULTS)/unit/%.result: tests/unit/%.f $(RTL_FILES) $(SVA_FILES) $(wildcard tests/unit/*/*) $(VLRT)
 	@mkdir -p $(dir $@) $(dir $(LOGS)/unit/$*) $(BUILD)/unit/$*
 	@log=$(LOGS)/unit/$*.log; obj=$(BUILD)/unit/$*; plus="$$(cat tests/unit/$*.plusargs 2>/dev/null)"; \
 	dat=$(@:.result=.dat); rm -f $$dat; \
-	if ! $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(UNIT_VFLAGS) -f $< -Mdir $$obj -o Vtb > $$log 2>&1; then \
+	if ! $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(UNIT_VFLAGS) -f $< -Mdir $$obj -o Vtb > $$log 2>&1; then \
 	  echo "FAIL build error" > $@; \
 	elif $(call VPRUNE,$$obj); timeout $(TEST_TIMEOUT) $$obj/Vtb $(RUNFLAGS) $$plus +verilator+coverage+file+$$dat >> $$log 2>&1 \
 	     && grep -q "TEST PASSED" $$log; then \

@@ -42,7 +42,14 @@ mutants: $(addprefix mutant-,$(MUTANT_IDS)) $(addprefix mutant-proof-,$(MUTANT_P
 	done; \
 	[ $$invalid -eq 0 ] && [ $$survived -eq $$waived ] && [ $$over -eq 0 ]
 
-$(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
+# A mutant's test builds without coverage (run_mutant.sh), against the run-time library of
+# VFLAGS alone (the Makefile's VLRT), built here once for every mutant.
+MUTANTS_VLRT_DIR := $(call vlrt_dir,$(VFLAGS))
+ifneq ($(MUTANTS_VLRT_DIR),$(VLRT_DIR))
+$(eval $(call vlrt_rule,$(MUTANTS_VLRT_DIR),$(VFLAGS)))
+endif
+$(addprefix mutant-,$(MUTANT_IDS)): export VLRT_ROOT := $(VLRT_ROOT)
+$(addprefix mutant-,$(MUTANT_IDS)): mutant-%: $(MUTANTS_VLRT_DIR)/vlrt.status
 	@mkdir -p $(MUTANTS_DIR)
 	@mutants/run_mutant.sh $* $(MUTANTS_DIR) $(MUTANTS_TIMEOUT); cut -f1,5 $(MUTANTS_DIR)/$*.verdict
 

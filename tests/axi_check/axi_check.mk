@@ -23,10 +23,11 @@ AXI_CHECK_PARAMS_a64_d128_i8_m16  := -GADDR_W=64 -GDATA_W=128 -GID_W=8 -GMAX_WRI
 AXI_CHECK_PARAMS_a64_d64_i4_w1r16 := -GADDR_W=64 -GDATA_W=64 -GID_W=4 -GMAX_WRITES=1 -GMAX_READS=16
 
 # The build always leaves a status file, so that every run can write its result.
-$(AXI_CHECK_BUILD)/%/build.status: $(AXI_CHECK_RTL) $(AXI_CHECK_SVA) $(AXI_CHECK_TB_SV) $(AXI_CHECK_DIR)/axi_check.mk
+$(AXI_CHECK_BUILD)/%/build.status: $(AXI_CHECK_RTL) $(AXI_CHECK_SVA) $(AXI_CHECK_TB_SV) $(AXI_CHECK_DIR)/axi_check.mk \
+                                 $(VLRT)
 	@mkdir -p $(@D)/obj
 	@log=$(@D)/build.log; rm -f $@ $(@D)/Vtb_axi_check; \
-	if $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(AXI_CHECK_VFLAGS) $(AXI_CHECK_PARAMS_$*) --top-module tb_axi_check \
+	if $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(AXI_CHECK_VFLAGS) $(AXI_CHECK_PARAMS_$*) --top-module tb_axi_check \
 	     -Mdir $(@D)/obj -o Vtb_axi_check $(AXI_CHECK_RTL) $(AXI_CHECK_SVA) $(AXI_CHECK_TB_SV) > $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_axi_check $(@D)/Vtb_axi_check && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \

@@ -25,10 +25,10 @@ FUNNEL_PARAMS_n3_w256  := -GNUM_SOURCES=3 -GTDATA_WIDTH=256 -GIN_DEPTH=5
 FUNNEL_PARAMS_n8_w256  := -GNUM_SOURCES=8 -GTDATA_WIDTH=256 -GIN_DEPTH=32
 
 # The build always leaves a status file, so that every run can write its result.
-$(FUNNEL_BUILD)/%/build.status: $(FUNNEL_RTL) $(FUNNEL_SVA) $(FUNNEL_TB_SV) $(FUNNEL_DIR)/funnel.mk
+$(FUNNEL_BUILD)/%/build.status: $(FUNNEL_RTL) $(FUNNEL_SVA) $(FUNNEL_TB_SV) $(FUNNEL_DIR)/funnel.mk $(VLRT)
 	@mkdir -p $(@D)/obj
 	@log=$(@D)/build.log; rm -f $@ $(@D)/Vtb_funnel; \
-	if $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(FUNNEL_VFLAGS) $(FUNNEL_PARAMS_$*) --top-module tb_funnel \
+	if $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(FUNNEL_VFLAGS) $(FUNNEL_PARAMS_$*) --top-module tb_funnel \
 	     -Mdir $(@D)/obj -o Vtb_funnel $(FUNNEL_RTL) $(FUNNEL_SVA) $(FUNNEL_TB_SV) > $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_funnel $(@D)/Vtb_funnel && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \
@@ -109,13 +109,13 @@ FUNNEL_SYS_DIR  := $(FUNNEL_BUILD)/system
 FUNNEL_SYS_ELFS := $(CASES_OUT)/rv32/branch_loops.elf $(CASES_OUT)/rv32/calls.elf $(CASES_OUT)/rv32/load_use.elf
 
 $(FUNNEL_SYS_DIR)/build.status: $(FUNNEL_SYS_RTL) $(SVA_FILES) $(FUNNEL_DIR)/tb_funnel_system.sv \
-                                $(FUNNEL_SYS_C) tests/model/core_model.h tests/model/tap.h $(FUNNEL_DIR)/funnel.mk
+                                $(FUNNEL_SYS_C) tests/model/core_model.h tests/model/tap.h $(FUNNEL_DIR)/funnel.mk $(VLRT)
 	@mkdir -p $(@D)/obj
 	@log=$(@D)/build.log; lib=$(abspath $(@D))/libsys.a; rm -f $@ $(@D)/Vtb_funnel_system $$lib; \
 	if { for src in $(FUNNEL_SYS_C); do \
 	       $(FUNNEL_CC) $(FUNNEL_CFLAGS) -c $$src -o $(@D)/obj/$$(basename $$src .c).o || exit 1; \
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(FUNNEL_SYS_C:.c=.o))); } > $$log 2>&1 \
-	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(FUNNEL_VFLAGS) --top-module tb_funnel_system -Mdir $(@D)/obj \
+	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(FUNNEL_VFLAGS) --top-module tb_funnel_system -Mdir $(@D)/obj \
 	        -o Vtb_funnel_system $(FUNNEL_SYS_RTL) $(SVA_FILES) $(FUNNEL_DIR)/tb_funnel_system.sv $$lib >> $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_funnel_system $(@D)/Vtb_funnel_system && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \

@@ -26,13 +26,13 @@ LOCK_XLEN_x32_s2_a32   := 32
 
 # The build always leaves a status file, so that every run can write its result.
 $(LOCK_BUILD)/%/build.status: $(LOCK_RTL) $(LOCK_SVA) $(LOCK_DIR)/tb_lockstep.sv $(LOCK_DIR)/lockstep_ref.svh \
-                              $(LOCK_C) $(LOCK_H) $(LOCK_DIR)/lockstep.mk
+                              $(LOCK_C) $(LOCK_H) $(LOCK_DIR)/lockstep.mk $(VLRT)
 	@mkdir -p $(@D)/obj
 	@log=$(@D)/build.log; lib=$(abspath $(@D))/liblockstep.a; rm -f $@ $(@D)/Vtb_lockstep $$lib; \
 	if { for src in $(LOCK_C); do \
 	       $(LOCK_CC) $(LOCK_CFLAGS) -c $$src -o $(@D)/obj/$$(basename $$src .c).o || exit 1; \
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(LOCK_C:.c=.o))); } > $$log 2>&1 \
-	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(LOCK_VFLAGS) $(LOCK_PARAMS_$*) --top-module tb_lockstep -Mdir $(@D)/obj \
+	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(LOCK_VFLAGS) $(LOCK_PARAMS_$*) --top-module tb_lockstep -Mdir $(@D)/obj \
 	        -o Vtb_lockstep $(LOCK_RTL) $(LOCK_SVA) $(LOCK_DIR)/tb_lockstep.sv $$lib >> $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_lockstep $(@D)/Vtb_lockstep && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \
@@ -93,13 +93,13 @@ LOCK_SYS_VFLAGS := --build-jobs 4 --timescale 1ps/1ps -Wno-ZERODLY -MAKEFLAGS "O
                    -I$(LOCK_DIR) -GXLEN=32 -GEPOCH_W=1 -GSKEW=3 -GAUX_W=32 -GNUM_TRIG=4
 
 $(LOCK_SYS_BUILD)/build.status: $(LOCK_SYS_RTL) $(LOCK_SYS_SVA) $(LOCK_SYS_TB_SV) $(LOCK_DIR)/lockstep_ref.svh \
-                                $(LOCK_C) $(LOCK_H) $(LOCK_DIR)/lockstep.mk
+                                $(LOCK_C) $(LOCK_H) $(LOCK_DIR)/lockstep.mk $(VLRT) $(VLRT)
 	@mkdir -p $(@D)/obj
 	@log=$(@D)/build.log; lib=$(abspath $(@D))/liblockstep.a; rm -f $@ $(@D)/Vtb_lockstep_jtag $$lib; \
 	if { for src in $(LOCK_C); do \
 	       $(LOCK_CC) $(LOCK_CFLAGS) -c $$src -o $(@D)/obj/$$(basename $$src .c).o || exit 1; \
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(LOCK_C:.c=.o))); } > $$log 2>&1 \
-	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(LOCK_SYS_VFLAGS) --top-module tb_lockstep_jtag -Mdir $(@D)/obj \
+	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(LOCK_SYS_VFLAGS) --top-module tb_lockstep_jtag -Mdir $(@D)/obj \
 	        -o Vtb_lockstep_jtag $(LOCK_SYS_RTL) $(LOCK_SYS_SVA) $(LOCK_SYS_TB_SV) $$lib >> $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_lockstep_jtag $(@D)/Vtb_lockstep_jtag && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \

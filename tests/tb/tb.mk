@@ -47,13 +47,13 @@ TB_BYPASS_release_large := 2
 TB_BYPASS_spare0     := 0
 
 # The build always leaves a status file, so that every run can write its result.
-$(TB_BUILD)/%/build.status: $(RTL_FILES) $(SVA_FILES) $(TB_SV) $(TB_PROBE_SV) $(TB_C) $(TB_H) $(TB_DIR)/tb.mk
+$(TB_BUILD)/%/build.status: $(RTL_FILES) $(SVA_FILES) $(TB_SV) $(TB_PROBE_SV) $(TB_C) $(TB_H) $(TB_DIR)/tb.mk $(VLRT)
 	@mkdir -p $(@D)/obj
 	@log=$(@D)/build.log; lib=$(abspath $(@D))/libtbmodel.a; rm -f $@ $(@D)/Vtb_top $(@D)/obj/Vtb_top $$lib; \
 	if { for src in $(TB_C); do \
 	       $(TB_CC) $(TB_CFLAGS) -c $$src -o $(@D)/obj/$$(basename $$src .c).o || exit 1; \
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(TB_C:.c=.o))); } > $$log 2>&1 \
-	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(TB_VFLAGS) $(TB_PARAMS_$*) --top-module tb_top -Mdir $(@D)/obj -o Vtb_top \
+	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(TB_VFLAGS) $(TB_PARAMS_$*) --top-module tb_top -Mdir $(@D)/obj -o Vtb_top \
 	        $(RTL_FILES) $(SVA_FILES) $(TB_SV) $(TB_PROBE_SV) $$lib >> $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_top $(@D)/Vtb_top && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \
