@@ -208,33 +208,50 @@ LINT_TBS := tb_top,$(subst $(space),$(comma),$(wildcard tests/tb/*.sv)) \
   tb_lockstep,$(LOCK_DIR)/tb_lockstep.sv \
   tb_lockstep_jtag,$(subst $(space),$(comma),$(LOCK_SYS_TB_SV))
 
-lint:
-	@set -e; \
-	$(foreach block,$(BLOCKS),for config in $($(block)_CONFIGS); do \
-	  params="$${config//,/ }"; \
-	  echo "lint: $($(block)_TOP) $$params: verilator -Wall and slang, alone and with the bound checkers"; \
-	  $(VERILATOR) --lint-only -Wall -Irtl $(call block_files,$(block)) --top-module $($(block)_TOP) $$params; \
-	  $(SLANG) -q --timescale 1ns/1ps -Irtl --top $($(block)_TOP) $$params $(call block_files,$(block)); \
-	  $(VERILATOR) --lint-only --timing -Irtl -Isva $(RTL_FILES) $(SVA_FILES) --top-module $($(block)_TOP) $$params; \
-	  $(SLANG) -q --timescale 1ns/1ps -Irtl -Isva --top $($(block)_TOP) $$params $(RTL_FILES) $(SVA_FILES); \
-	done;) \
-	echo "lint: slang on every testbench"; \
+# lint and elab are one target per configuration (lint-* and elab-*, and for lint one each for the
+# unit benches, the other benches and the format check), so that `make -jN lint` runs N at once.
+# $(call config_name,block,config): a target name's part for a configuration
+config_name = $(1)-$(subst $(comma),_,$(subst =,_,$(subst -G,,$(2))))
+LINT_TARGETS :=
+define lint_config_rule
+LINT_TARGETS += lint-$(call config_name,$(1),$(2))
+lint-$(call config_name,$(1),$(2)):
+	@set -e; params="$(subst $(comma),$(space),$(2))"; \
+	echo "lint: $($(1)_TOP) $$$$params: verilator -Wall and slang, alone and with the bound checkers"; \
+	$(VERILATOR) --lint-only -Wall -Irtl $(call block_files,$(1)) --top-module $($(1)_TOP) $$$$params; \
+	$(SLANG) -q --timescale 1ns/1ps -Irtl --top $($(1)_TOP) $$$$params $(call block_files,$(1)); \
+	$(VERILATOR) --lint-only --timing -Irtl -Isva $(RTL_FILES) $(SVA_FILES) --top-module $($(1)_TOP) $$$$params; \
+	$(SLANG) -q --timescale 1ns/1ps -Irtl -Isva --top $($(1)_TOP) $$$$params $(RTL_FILES) $(SVA_FILES)
+endef
+$(foreach block,$(BLOCKS),$(foreach config,$($(block)_CONFIGS),$(eval $(call lint_config_rule,$(block),$(config)))))
+LINT_TARGETS += lint-unit-benches lint-benches lint-format
+
+.PHONY: lint $(LINT_TARGETS)
+lint: $(LINT_TARGETS)
+	@echo "lint: clean"
+
+lint-unit-benches:
+	@echo "lint: slang on every unit testbench"; \
 	for cmdfile in $(UNIT_F); do \
 	  srcs=$$(grep -E '^[^-+#].*\.s?v$$' $$cmdfile | tr '\n' ' '); \
 	  top=$$(grep -oE -- '--top-module +[A-Za-z0-9_]+' $$cmdfile | awk '{print $$2}'); \
 	  $(SLANG) -q --timescale 1ns/1ps -Irtl -Isva --top $$top $$srcs || { echo "slang failed on $$cmdfile"; exit 1; }; \
-	done; \
+	done
+
+lint-benches:
+	@echo "lint: slang on every other testbench"; \
 	for bench in $(LINT_TBS); do \
 	  top=$${bench%%,*}; srcs="$${bench#*,}"; \
 	  $(SLANG) -q --timescale 1ns/1ps -Irtl -Isva --top $$top $(RTL_FILES) $(SVA_FILES) $${srcs//,/ } \
 	    || { echo "slang failed on $$top"; exit 1; }; \
-	done; \
-	echo "lint: verible format check"; \
+	done
+
+lint-format:
+	@echo "lint: verible format check"; \
 	for source in $(RTL_FILES) $(SVA_FILES) $(TB_FILES); do \
 	  $(VERIBLE) --verify $$source > /dev/null 2>&1 \
 	    || { echo "verible: $$source needs formatting (run make format)"; exit 1; }; \
-	done; \
-	echo "lint: clean"
+	done
 
 .PHONY: format
 format:
@@ -242,36 +259,46 @@ format:
 
 # Yosys reads each block's whole design at each configuration and fails on a latch, a
 # combinational loop, an undriven or a multiply driven net.
-elab:
-	@set -e; mkdir -p $(LOGS)/elab; \
-	$(foreach block,$(BLOCKS),for config in $($(block)_CONFIGS); do \
-	  params="$$(echo $$config | sed 's/-G\([A-Z_0-9]*\)=/-set \1 /g' | tr ',' ' ')"; \
-	  log=$(LOGS)/elab/$($(block)_TOP)_$$(echo $$config | tr -c 'A-Za-z0-9\n' '_').log; \
-	  echo "elab: $($(block)_TOP) $$params"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $$log -p "read_verilog -Irtl $(call block_files,$(block)); \
-	    chparam $$params $($(block)_TOP); hierarchy -check -top $($(block)_TOP); proc; flatten; opt_clean; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert; stat" \
-	    || { echo "elab failed: see $$log"; exit 1; }; \
-	done; \
-	for config in $($(block)_ILLEGAL); do \
-	  params="$$(echo $$config | sed 's/-G\([A-Z_0-9]*\)=/-set \1 /g' | tr ',' ' ')"; \
-	  log=$(LOGS)/elab/$($(block)_TOP)_illegal.log; \
-	  echo "elab: $($(block)_TOP) $$params must fail"; \
-	  if TMPDIR=/tmp $(YOSYS) -q -l $$log -p "read_verilog -Irtl $(call block_files,$(block)); \
-	      chparam $$params $($(block)_TOP); hierarchy -check -top $($(block)_TOP)" > /dev/null 2>&1; then \
-	    echo "elab: the illegal configuration elaborated"; exit 1; \
-	  fi; \
-	  grep -q apron_illegal_parameter_combination $$log || { echo "elab: it failed for another reason: $$log"; exit 1; }; \
-	done;) \
-	$(foreach block,$(CDC_BLOCKS),for config in $($(block)_CONFIGS); do \
-	  params="$$(echo $$config | sed 's/-G\([A-Z_0-9]*\)=/-set \1 /g' | tr ',' ' ')"; \
-	  log=$(LOGS)/elab/$($(block)_TOP)_cdc_$$(echo $$config | tr -c 'A-Za-z0-9\n' '_').log; \
-	  echo "elab: $($(block)_TOP) $$params: clock-domain crossings only through $($(block)_WRAPPERS)"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $$log -p "read_verilog -Irtl $(call block_files,$(block)); \
-	    chparam $$params $($(block)_TOP); $(call cdc_script,$(block))" \
-	    || { echo "elab: a clock-domain crossing outside the wrappers, see $$log"; exit 1; }; \
-	done;) \
-	echo "elab: clean"
+ELAB_TARGETS :=
+# $(call elab_params,config): -GNAME=VALUE,... as chparam's -set NAME VALUE ...
+elab_params = $(subst -G,-set ,$(subst =, ,$(subst $(comma), ,$(1))))
+define elab_config_rule
+ELAB_TARGETS += elab-$(call config_name,$(1),$(2))
+elab-$(call config_name,$(1),$(2)):
+	@mkdir -p $(LOGS)/elab; log=$(LOGS)/elab/$($(1)_TOP)_$$$$(echo '$(2)' | tr -c 'A-Za-z0-9\n' '_').log; \
+	echo "elab: $($(1)_TOP) $(call elab_params,$(2))"; \
+	TMPDIR=/tmp $(YOSYS) -q -l $$$$log -p "read_verilog -Irtl $(call block_files,$(1)); \
+	  chparam $(call elab_params,$(2)) $($(1)_TOP); hierarchy -check -top $($(1)_TOP); proc; flatten; opt_clean; \
+	  select -assert-none t:\$$$$dlatch t:\$$$$adlatch t:\$$$$dlatchsr t:\$$$$sr; check -assert; stat" \
+	  || { echo "elab failed: see $$$$log"; exit 1; }
+endef
+define elab_illegal_rule
+ELAB_TARGETS += elab-illegal-$(call config_name,$(1),$(2))
+elab-illegal-$(call config_name,$(1),$(2)):
+	@mkdir -p $(LOGS)/elab; log=$(LOGS)/elab/$($(1)_TOP)_illegal_$$$$(echo '$(2)' | tr -c 'A-Za-z0-9\n' '_').log; \
+	echo "elab: $($(1)_TOP) $(call elab_params,$(2)) must fail"; \
+	if TMPDIR=/tmp $(YOSYS) -q -l $$$$log -p "read_verilog -Irtl $(call block_files,$(1)); \
+	    chparam $(call elab_params,$(2)) $($(1)_TOP); hierarchy -check -top $($(1)_TOP)" > /dev/null 2>&1; then \
+	  echo "elab: the illegal configuration elaborated"; exit 1; \
+	fi; \
+	grep -q apron_illegal_parameter_combination $$$$log || { echo "elab: it failed for another reason: $$$$log"; exit 1; }
+endef
+define elab_cdc_rule
+ELAB_TARGETS += elab-cdc-$(call config_name,$(1),$(2))
+elab-cdc-$(call config_name,$(1),$(2)):
+	@mkdir -p $(LOGS)/elab; log=$(LOGS)/elab/$($(1)_TOP)_cdc_$$$$(echo '$(2)' | tr -c 'A-Za-z0-9\n' '_').log; \
+	echo "elab: $($(1)_TOP) $(call elab_params,$(2)): clock-domain crossings only through $($(1)_WRAPPERS)"; \
+	TMPDIR=/tmp $(YOSYS) -q -l $$$$log -p "read_verilog -Irtl $(call block_files,$(1)); \
+	  chparam $(call elab_params,$(2)) $($(1)_TOP); $(subst $$,$$$$,$(call cdc_script,$(1)))" \
+	  || { echo "elab: a clock-domain crossing outside the wrappers, see $$$$log"; exit 1; }
+endef
+$(foreach block,$(BLOCKS),$(foreach config,$($(block)_CONFIGS),$(eval $(call elab_config_rule,$(block),$(config))))\
+  $(foreach config,$($(block)_ILLEGAL),$(eval $(call elab_illegal_rule,$(block),$(config)))))
+$(foreach block,$(CDC_BLOCKS),$(foreach config,$($(block)_CONFIGS),$(eval $(call elab_cdc_rule,$(block),$(config)))))
+
+.PHONY: elab $(ELAB_TARGETS)
+elab: $(ELAB_TARGETS)
+	@echo "elab: clean"
 
 clean:
 	rm -rf $(BUILD)
