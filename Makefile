@@ -30,6 +30,10 @@ vlrt_dir   = $(VLRT_ROOT)/$(shell printf '%s' '$(strip $(1)) $(shell $(VERILATOR
 VLRT_DIR  := $(call vlrt_dir,$(VFLAGS) $(COV_VFLAGS))
 VLRT      := $(VLRT_DIR)/vlrt.status
 VLRT_VFLAGS = -MAKEFLAGS "VK_GLOBAL_OBJS= 'LINK=c++ \$$(addprefix $(VLRT_DIR)/,\$$(addsuffix .o,\$$(VM_GLOBAL_FAST) \$$(VM_GLOBAL_SLOW)))'"
+# Each test build compiles its model as one C++ file (VM_PARALLEL_BUILDS=0: Verilator's files
+# joined, no precompiled headers), which takes a half to a quarter of the CPU time of the split
+# build, whose every file parses the model's headers again; `make -j` runs builds side by side.
+TEST_BUILD_VFLAGS = $(VLRT_VFLAGS) -MAKEFLAGS VM_PARALLEL_BUILDS=0
 # $(call vlrt_rule,folder,flags): the library of a set, built with a one-module model (a delay and
 # a DPI export, so that the timing and DPI parts are in it) and kept alone.
 define vlrt_rule
@@ -95,7 +99,7 @@ $(RESULTS)/unit/%.result: tests/unit/%.f $(RTL_FILES) $(SVA_FILES) $(wildcard te
 	@mkdir -p $(dir $@) $(dir $(LOGS)/unit/$*) $(BUILD)/unit/$*
 	@log=$(LOGS)/unit/$*.log; obj=$(BUILD)/unit/$*; plus="$$(cat tests/unit/$*.plusargs 2>/dev/null)"; \
 	dat=$(@:.result=.dat); rm -f $$dat; \
-	if ! $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(UNIT_VFLAGS) -f $< -Mdir $$obj -o Vtb > $$log 2>&1; then \
+	if ! $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(TEST_BUILD_VFLAGS) $(UNIT_VFLAGS) -f $< -Mdir $$obj -o Vtb > $$log 2>&1; then \
 	  echo "FAIL build error" > $@; \
 	elif $(call VPRUNE,$$obj); timeout $(TEST_TIMEOUT) $$obj/Vtb $(RUNFLAGS) $$plus +verilator+coverage+file+$$dat >> $$log 2>&1 \
 	     && grep -q "TEST PASSED" $$log; then \

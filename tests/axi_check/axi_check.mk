@@ -27,7 +27,7 @@ $(AXI_CHECK_BUILD)/%/build.status: $(AXI_CHECK_RTL) $(AXI_CHECK_SVA) $(AXI_CHECK
                                  $(VLRT)
 	@mkdir -p $(@D)/obj
 	@log=$(@D)/build.log; rm -f $@ $(@D)/Vtb_axi_check; \
-	if $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(AXI_CHECK_VFLAGS) $(AXI_CHECK_PARAMS_$*) --top-module tb_axi_check \
+	if $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(TEST_BUILD_VFLAGS) $(AXI_CHECK_VFLAGS) $(AXI_CHECK_PARAMS_$*) --top-module tb_axi_check \
 	     -Mdir $(@D)/obj -o Vtb_axi_check $(AXI_CHECK_RTL) $(AXI_CHECK_SVA) $(AXI_CHECK_TB_SV) > $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_axi_check $(@D)/Vtb_axi_check && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \

@@ -28,7 +28,7 @@ FUNNEL_PARAMS_n8_w256  := -GNUM_SOURCES=8 -GTDATA_WIDTH=256 -GIN_DEPTH=32
 $(FUNNEL_BUILD)/%/build.status: $(FUNNEL_RTL) $(FUNNEL_SVA) $(FUNNEL_TB_SV) $(FUNNEL_DIR)/funnel.mk $(VLRT)
 	@mkdir -p $(@D)/obj
 	@log=$(@D)/build.log; rm -f $@ $(@D)/Vtb_funnel; \
-	if $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(FUNNEL_VFLAGS) $(FUNNEL_PARAMS_$*) --top-module tb_funnel \
+	if $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(TEST_BUILD_VFLAGS) $(FUNNEL_VFLAGS) $(FUNNEL_PARAMS_$*) --top-module tb_funnel \
 	     -Mdir $(@D)/obj -o Vtb_funnel $(FUNNEL_RTL) $(FUNNEL_SVA) $(FUNNEL_TB_SV) > $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_funnel $(@D)/Vtb_funnel && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \
@@ -115,7 +115,7 @@ $(FUNNEL_SYS_DIR)/build.status: $(FUNNEL_SYS_RTL) $(SVA_FILES) $(FUNNEL_DIR)/tb_
 	if { for src in $(FUNNEL_SYS_C); do \
 	       $(FUNNEL_CC) $(FUNNEL_CFLAGS) -c $$src -o $(@D)/obj/$$(basename $$src .c).o || exit 1; \
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(FUNNEL_SYS_C:.c=.o))); } > $$log 2>&1 \
-	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(FUNNEL_VFLAGS) --top-module tb_funnel_system -Mdir $(@D)/obj \
+	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(TEST_BUILD_VFLAGS) $(FUNNEL_VFLAGS) --top-module tb_funnel_system -Mdir $(@D)/obj \
 	        -o Vtb_funnel_system $(FUNNEL_SYS_RTL) $(SVA_FILES) $(FUNNEL_DIR)/tb_funnel_system.sv $$lib >> $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_funnel_system $(@D)/Vtb_funnel_system && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \

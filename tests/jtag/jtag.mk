@@ -23,7 +23,7 @@ JTAG_PARAMS_wide    := -GADDR_W=64 -GNUM_TRIG=8 -GIDCODE=1522273795
 $(JTAG_BUILD)/%/build.status: $(JTAG_RTL) $(JTAG_SVA) $(JTAG_TB_SV) $(JTAG_DIR)/jtag.mk $(VLRT)
 	@mkdir -p $(@D)/obj
 	@log=$(@D)/build.log; rm -f $@ $(@D)/Vtb_jtag; \
-	if $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(JTAG_VFLAGS) $(JTAG_PARAMS_$*) --top-module tb_jtag -Mdir $(@D)/obj \
+	if $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(TEST_BUILD_VFLAGS) $(JTAG_VFLAGS) $(JTAG_PARAMS_$*) --top-module tb_jtag -Mdir $(@D)/obj \
 	     -o Vtb_jtag $(JTAG_RTL) $(JTAG_SVA) $(JTAG_TB_SV) > $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_jtag $(@D)/Vtb_jtag && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \

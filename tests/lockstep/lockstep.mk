@@ -32,7 +32,7 @@ $(LOCK_BUILD)/%/build.status: $(LOCK_RTL) $(LOCK_SVA) $(LOCK_DIR)/tb_lockstep.sv
 	if { for src in $(LOCK_C); do \
 	       $(LOCK_CC) $(LOCK_CFLAGS) -c $$src -o $(@D)/obj/$$(basename $$src .c).o || exit 1; \
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(LOCK_C:.c=.o))); } > $$log 2>&1 \
-	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(LOCK_VFLAGS) $(LOCK_PARAMS_$*) --top-module tb_lockstep -Mdir $(@D)/obj \
+	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(TEST_BUILD_VFLAGS) $(LOCK_VFLAGS) $(LOCK_PARAMS_$*) --top-module tb_lockstep -Mdir $(@D)/obj \
 	        -o Vtb_lockstep $(LOCK_RTL) $(LOCK_SVA) $(LOCK_DIR)/tb_lockstep.sv $$lib >> $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_lockstep $(@D)/Vtb_lockstep && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \
@@ -99,7 +99,7 @@ $(LOCK_SYS_BUILD)/build.status: $(LOCK_SYS_RTL) $(LOCK_SYS_SVA) $(LOCK_SYS_TB_SV
 	if { for src in $(LOCK_C); do \
 	       $(LOCK_CC) $(LOCK_CFLAGS) -c $$src -o $(@D)/obj/$$(basename $$src .c).o || exit 1; \
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(LOCK_C:.c=.o))); } > $$log 2>&1 \
-	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(LOCK_SYS_VFLAGS) --top-module tb_lockstep_jtag -Mdir $(@D)/obj \
+	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(TEST_BUILD_VFLAGS) $(LOCK_SYS_VFLAGS) --top-module tb_lockstep_jtag -Mdir $(@D)/obj \
 	        -o Vtb_lockstep_jtag $(LOCK_SYS_RTL) $(LOCK_SYS_SVA) $(LOCK_SYS_TB_SV) $$lib >> $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_lockstep_jtag $(@D)/Vtb_lockstep_jtag && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \

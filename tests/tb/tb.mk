@@ -17,7 +17,8 @@ TB_H        := $(TB_DIR)/tb_scripts.h $(TB_DIR)/tb_inject.h tests/model/monitor_
 TB_CC       ?= gcc
 TB_CFLAGS   := -std=c99 -O2 -Wall -Wextra -Itests/model -I$(TB_DIR)
 # The testbench's sequence process becomes one large C++ function: unoptimised it compiles in
-# a fraction of the time, and the runs are short.
+# a fraction of the time, and the runs are short. --build-jobs and --output-split serve the
+# gate-level builds (tests/gate/gate.mk); a test build is one C++ file (TEST_BUILD_VFLAGS).
 TB_VFLAGS   := --build-jobs 4 --output-split 3000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 # Parameter sets: the defaults at each BYPASS, XLEN 64, the two corners, the defaults on the
@@ -53,7 +54,7 @@ $(TB_BUILD)/%/build.status: $(RTL_FILES) $(SVA_FILES) $(TB_SV) $(TB_PROBE_SV) $(
 	if { for src in $(TB_C); do \
 	       $(TB_CC) $(TB_CFLAGS) -c $$src -o $(@D)/obj/$$(basename $$src .c).o || exit 1; \
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(TB_C:.c=.o))); } > $$log 2>&1 \
-	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(TB_VFLAGS) $(TB_PARAMS_$*) --top-module tb_top -Mdir $(@D)/obj -o Vtb_top \
+	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(TEST_BUILD_VFLAGS) $(TB_VFLAGS) $(TB_PARAMS_$*) --top-module tb_top -Mdir $(@D)/obj -o Vtb_top \
 	        $(RTL_FILES) $(SVA_FILES) $(TB_SV) $(TB_PROBE_SV) $$lib >> $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_top $(@D)/Vtb_top && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \

@@ -35,7 +35,7 @@ $(WATCH_BUILD)/%/build.status: $(WATCH_RTL) $(WATCH_SVA) $(WATCH_DIR)/tb_watch.s
 	if { for src in $(WATCH_C); do \
 	       $(WATCH_CC) $(WATCH_CFLAGS) -c $$src -o $(@D)/obj/$$(basename $$src .c).o || exit 1; \
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(WATCH_C:.c=.o))); } > $$log 2>&1 \
-	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(WATCH_VFLAGS) $(WATCH_PARAMS_$*) --top-module tb_watch -Mdir $(@D)/obj \
+	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(TEST_BUILD_VFLAGS) $(WATCH_VFLAGS) $(WATCH_PARAMS_$*) --top-module tb_watch -Mdir $(@D)/obj \
 	        -o Vtb_watch $(WATCH_RTL) $(WATCH_SVA) $(WATCH_DIR)/tb_watch.sv $$lib >> $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_watch $(@D)/Vtb_watch && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \
@@ -125,7 +125,7 @@ $(WATCH_SYS_DIR)/build.status: $(WATCH_SYS_RTL) $(WATCH_SYS_SVA) $(WATCH_DIR)/tb
 	if { for src in $(WATCH_SYS_C); do \
 	       $(WATCH_CC) $(WATCH_CFLAGS) -c $$src -o $(@D)/obj/$$(basename $$src .c).o || exit 1; \
 	     done; ar rcs $$lib $(addprefix $(@D)/obj/,$(notdir $(WATCH_SYS_C:.c=.o))); } > $$log 2>&1 \
-	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(WATCH_VFLAGS) --top-module tb_watch_system -Mdir $(@D)/obj \
+	   && $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(TEST_BUILD_VFLAGS) $(WATCH_VFLAGS) --top-module tb_watch_system -Mdir $(@D)/obj \
 	        -o Vtb_watch_system $(WATCH_SYS_RTL) $(WATCH_SYS_SVA) $(WATCH_DIR)/tb_watch_system.sv $$lib >> $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_watch_system $(@D)/Vtb_watch_system && rm -rf $(@D)/obj; then \
 	  echo PASS > $@; \
@@ -169,7 +169,7 @@ $(WATCH_STROBES_BUILD)/%/build.status: $(WATCH_RTL) $(WATCH_SVA) $(WATCH_DIR)/tb
                                        $(WATCH_DIR)/watch.mk $(VLRT)
 	@mkdir -p $(@D)/obj
 	@log=$(@D)/build.log; rm -f $@ $(@D)/Vtb_watch_strobes; \
-	if $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(VLRT_VFLAGS) $(WATCH_VFLAGS) $(WATCH_STROBES_PARAMS_$*) \
+	if $(VERILATOR) $(VFLAGS) $(COV_VFLAGS) $(TEST_BUILD_VFLAGS) $(WATCH_VFLAGS) $(WATCH_STROBES_PARAMS_$*) \
 	     --top-module tb_watch_strobes -Mdir $(@D)/obj -o Vtb_watch_strobes $(WATCH_RTL) $(WATCH_SVA) \
 	     $(WATCH_DIR)/tb_watch_strobes.sv > $$log 2>&1 \
 	   && cp $(@D)/obj/Vtb_watch_strobes $(@D)/Vtb_watch_strobes && rm -rf $(@D)/obj; then \
