@@ -12,7 +12,8 @@ FUNNEL_RTL      := $(shell grep -E '^rtl/.*\.v$$' rtl/apron_funnel.f 2>/dev/null
 FUNNEL_SVA      := $(sort $(wildcard sva/apron_funnel*_sva.sv sva/apron_axis_master*_sva.sv \
                      sva/apron_axil_slave*_sva.sv))
 FUNNEL_TB_SV    := $(FUNNEL_DIR)/funnel_ref_pkg.sv $(FUNNEL_DIR)/tb_funnel.sv
-FUNNEL_VFLAGS   := --build-jobs 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+# Unoptimised, a build takes a fifth of the CPU time of -O1 and each run a few seconds more.
+FUNNEL_VFLAGS   := --build-jobs 4 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 # Parameter sets: NUM_SOURCES 1, 3, 4 and 8 at both widths, IN_DEPTH from 2 to 32.
 FUNNEL_CONFIGS         := n1_w128 n3_w128 n4_w128 n8_w128 n1_w256 n3_w256 n8_w256
