@@ -117,8 +117,10 @@ gate_summary = pass=0; fail=0; for run in $(1); do \
 	    echo "FAILED: gate/$$run ($$(cat $(RESULTS)/gate/$$run.result 2>/dev/null || echo no result)) log: $(LOGS)/gate/$$run.log"; fi; \
 	done; echo "gate: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
-# $(call gate_no_netlist,config): true when the configuration has no synthesized netlist.
-gate_no_netlist = [ "$$(cat $(FLOW_WORK)/$(1)/synth.status 2>/dev/null)" != PASS ] || [ ! -s $(call gate_netlist,$(1)) ]
+# $(call gate_no_netlist,config): true when the configuration has no synthesized netlist: neither
+# make synth nor make pnr (whose flow synthesizes first) passed on it.
+gate_no_netlist = { [ "$$(cat $(FLOW_WORK)/$(1)/synth.status 2>/dev/null)" != PASS ] \
+  && [ "$$(cat $(FLOW_WORK)/$(1)/pnr.status 2>/dev/null)" != PASS ]; } || [ ! -s $(call gate_netlist,$(1)) ]
 
 .PHONY: gate $(GATE_CONFIGS:%=gate-%) $(GATE_RUNS:%=gate-run-%)
 gate: $(GATE_RUNS:%=gate-run-%)
