@@ -558,18 +558,53 @@ Each domain has a synchronous reset: ``tck_rst`` (``trst_n`` low at a rising ``t
 or Test-Logic-Reset) and ``rst_n`` for ``clk``. A reset of one side resets that side's
 logic only; the other side sees it through the *link*:
 
-* **Link reset requests.** Each side keeps a request flop, set by its own reset and
-  cleared at the first edge out of reset at which it sees its *echo*: the other side's
-  synchronized view of the request, synchronized back. Four ``apron_sync_bit`` carry the
+* **Link rounds.** Each side keeps a request flop, and every link reset of a side (below)
+  is a *round* of that side, which lasts until the side has seen its *echo* (the other
+  side's synchronized view of the request, synchronized back) high in a new sample and then
+  low. The own reset sets the request and resets the echo synchronizer, so every echo
+  sample after it is new: the request is cleared at the first edge out of reset that sees
+  the echo high. A link reset that begins otherwise (the other side's request seen here,
+  or a late echo) begins a round at its first edge, which discards the two echo samples
+  the synchronizer already holds; the request is set at that edge if the echo is low, else
+  at the first edge that sees a new sample of it low (the view of the earlier request has
+  then fallen), and cleared at the first edge after that which sees a new sample of the
+  echo high, the round's fourth edge at the earliest. Four ``apron_sync_bit`` carry the
   two requests and the two echoes (each reset by its own domain's reset to 0).
 * **Link reset in a domain** = own reset, or own request, or own echo, or the other
   side's request as seen here. While it is 1 the domain's ends of all four handshakes
-  are held in reset. So after a reset of either side, both sides' handshake ends are
-  reset, and neither comes out until the request has gone round: the other side comes
-  out when it no longer sees the request, the side that was reset only once its echo has
-  fallen, a few of its own edges later. Hence the one property the handshakes rely on:
-  while either side is in link reset, the other side's link reset begins before the
-  first side leaves its own (see `Clock-domain crossings`_).
+  are held in reset. A round's request, once the other side sees it, puts that side in
+  link reset too; if that side was out of it, this begins a round there, whose request
+  comes back here while this side is still in its own round.
+* **The guarantee.** The one property the handshakes rely on (see `Clock-domain
+  crossings`_): while either side is in link reset, the other side's link reset begins
+  before the first side leaves its own, for any sequence of resets of either side, at any
+  clock ratio. A side leaves only once its echo has fallen after a new sample of it high:
+  the other side's view of the request was high after the round began and has fallen
+  since, and the edge at which it fell is an edge of the other side in link reset (the
+  view is a term of its link reset), before this side leaves. By case:
+
+  - *A reset while an earlier round's view is still high* (at the other side, or on its
+    way back): that view may clear the new request at once, but it was sampled after the
+    reset, and its fall is still to come, at an edge of the other side in link reset.
+  - *A request cleared so* may be short and reach the other side only after this side has
+    left: there it begins a link reset out of the own reset, that is a round, which holds
+    that side until this one has been in link reset again.
+  - *A reset of the other side during the round* resets its view to 0: the edge at which
+    the view falls is a reset edge, again one in link reset.
+  - *A link reset begun by the other side's request, or by a late echo*, is a round like
+    any other and is covered the same way; begun by a late echo, it raises its request
+    only once that echo has fallen, so the late view is not taken for the answer to it.
+  - *A synchronizer settling one edge or two after a change* only moves these edges.
+
+* **No deadlock.** Once both own resets stay off and both clocks run, every round ends: it
+  waits for a low echo only while its request is low, so the other side's view of it
+  falls; its request then stays high only until the view of it has come back, and its echo
+  falls once that view has. Only a request cleared by an earlier request's view (after an
+  own reset) can reach the other side late; the round that its late view or late echo
+  begins raises a request that its own echo answers, and a round begun by the other
+  side's request sends its request back while that side is still in its round (half a
+  round trip against a whole one, at any steady clock ratio), so it begins no further
+  round there, and both sides come out.
 * **No word lost or duplicated** once both sides are out of the link reset: every word
   sent after that is taken exactly once. A word in flight when a link reset begins is
   dropped whole or taken whole as sent, never taken twice, and no word is taken that no
@@ -577,17 +612,23 @@ logic only; the other side sees it through the *link*:
   performed once; it completes with the slave's response if that response reaches the tck
   side before the link reset does, else it is cut and its response discarded.
 * **Handshakes after a link reset.** Each handshake source is busy after its link reset
-  until it has seen its destination's acknowledge low (see `Handshake timing`_). With
-  TCK at most clk / 4, the BUS request and RUNCTL command handshakes accept a send from
-  the third ``tck`` edge after the tck side leaves the link reset (LINK_UP 1), or from the
-  fourth after a clk-side reset, which lets the tck side out first; an update before that
-  is refused (BUSY_STICKY). An update in a scan after the capture that read LINK_UP 1 never
+  until it has seen its destination's acknowledge low (see `Handshake timing`_). The clk
+  side leaves the link reset at most three ``clk`` edges after the tck side, and before it
+  after a clk-side reset of a link that was up, whose round on the tck side ends last.
+  With TCK at most clk / 4, the BUS request and RUNCTL command handshakes accept a send
+  from the third ``tck`` edge after the tck side leaves the link reset (LINK_UP 1) when the
+  clk side has left before it, and from the fifth at the latest; an update before that is
+  refused (BUSY_STICKY). An update in a scan after the capture that read LINK_UP 1 never
   meets it. The first status snapshot reaches RUNCTL captures within 10 ``tck`` periods
   after the tck side leaves the link reset.
 * **Duration.** The link needs both clocks to come up. With both running and TCK at most
   clk / 4, LINK_UP reads 1 in captures from 16 ``tck`` periods after the last reset edge
-  of either side. With ``tck`` stopped the clk side stays in link reset after ``rst_n``;
-  halt on trigger, steps already running and the bus master's access in flight go on.
+  of either side. The longest case is a reset of one side just after a round of it: an
+  earlier view clears the new request early, and its late view or late echo begins two
+  more rounds, one on each side (each crossing takes two or three edges of the clock that
+  sees it; a capture samples the link reset of the edge before it). With ``tck`` stopped
+  the clk side stays in link reset after ``rst_n``; halt on trigger, steps already running
+  and the bus master's access in flight go on.
 
 What each side's reset does to the other side's view:
 
@@ -651,8 +692,11 @@ held one and to the latest word a send loaded, through any reset, no loaded word
 twice, ``dst_valid`` one cycle per taken word), ``sva/apron_jtag_tap_sva.sv`` (the state table, five TMS-high edges to
 Test-Logic-Reset, IR = IDCODE after a reset, ``tdo_en`` only in shift states, ``tdo`` 0
 when not enabled), ``sva/apron_jtag_runctl_sva.sv`` (never both requests, each held until
-its answer, a trigger halting in the next cycle) and ``sva/apron_jtag_axil_master_sva.sv``
-(valids held and payload stable until the handshake, one access at a time).
+its answer, a trigger halting in the next cycle), ``sva/apron_jtag_axil_master_sva.sv``
+(valids held and payload stable until the handshake, one access at a time) and
+``sva/apron_jtag_link_sva.sv`` (each side's link reset as its four terms, every link reset a
+round with its request set at the first edge and cleared only by a new echo, and each side
+leaving its link reset only after an edge of the other side in link reset since it began).
 
 What is checked where
 =====================
