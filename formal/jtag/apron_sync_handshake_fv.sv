@@ -48,61 +48,45 @@ module apron_sync_handshake_fv #(
   // The handshake relies on one property of the link ("Clock-domain crossings", "Resets"):
   // while either end is in reset, the other end's reset begins before the first end leaves
   // its own. By default the two handshake resets are free inputs held to that guarantee;
-  // with FV_LINK they come from the link of "Resets", and the guarantee is checked instead.
+  // with FV_LINK they come from the link of "Resets", and the guarantee is checked instead:
+  // from the link unit itself with FV_LINK_RTL (the handshake carries tck to clk, or clk to
+  // tck with FV_CLK_TO_TCK).
   wire src_link_rst;
   wire dst_link_rst;
 
-`ifdef FV_LINK
-  // Each side's request flop is set by its own reset and cleared at the first edge out of it
-  // that sees its echo; a side's link reset is its own reset, request or echo, or the other
-  // side's request as seen there. The four synchronizers are reset by their own domain.
-  reg  src_rq_reg;
-  reg  dst_rq_reg;
-  wire src_rq_seen;
-  wire src_echo;
-  wire dst_rq_seen;
-  wire dst_echo;
+`ifdef FV_LINK_RTL
+  // The link unit between the two own resets: the tck side's is the tck-domain reset, the clk
+  // side's is rst_n low.
+  wire tck_clk;
+  wire tck_own_rst;
+  wire tck_link_rst;
+  wire clk_clk;
+  wire clk_own_rst;
+  wire clk_link_rst;
+`ifdef FV_CLK_TO_TCK
+  assign tck_clk = dst_clk;
+  assign tck_own_rst = dst_own_rst;
+  assign clk_clk = src_clk;
+  assign clk_own_rst = src_own_rst;
+  assign src_link_rst = clk_link_rst;
+  assign dst_link_rst = tck_link_rst;
+`else
+  assign tck_clk = src_clk;
+  assign tck_own_rst = src_own_rst;
+  assign clk_clk = dst_clk;
+  assign clk_own_rst = dst_own_rst;
+  assign src_link_rst = tck_link_rst;
+  assign dst_link_rst = clk_link_rst;
+`endif
 
-  apron_sync_bit u_src_rq_sync (
-      .clk    (dst_clk),
-      .rst_n  (!dst_own_rst),
-      .bit_in (src_rq_reg),
-      .bit_out(src_rq_seen)
+  apron_jtag_link u_link (
+      .tck    (tck_clk),
+      .tck_rst(tck_own_rst),
+      .clk    (clk_clk),
+      .rst_n  (!clk_own_rst),
+      .lr_tck (tck_link_rst),
+      .lr_clk (clk_link_rst)
   );
-
-  apron_sync_bit u_src_echo_sync (
-      .clk    (src_clk),
-      .rst_n  (!src_own_rst),
-      .bit_in (src_rq_seen),
-      .bit_out(src_echo)
-  );
-
-  apron_sync_bit u_dst_rq_sync (
-      .clk    (src_clk),
-      .rst_n  (!src_own_rst),
-      .bit_in (dst_rq_reg),
-      .bit_out(dst_rq_seen)
-  );
-
-  apron_sync_bit u_dst_echo_sync (
-      .clk    (dst_clk),
-      .rst_n  (!dst_own_rst),
-      .bit_in (dst_rq_seen),
-      .bit_out(dst_echo)
-  );
-
-  always @(posedge src_clk) begin
-    if (src_own_rst) src_rq_reg <= 1'b1;
-    else if (src_echo) src_rq_reg <= 1'b0;
-  end
-
-  always @(posedge dst_clk) begin
-    if (dst_own_rst) dst_rq_reg <= 1'b1;
-    else if (dst_echo) dst_rq_reg <= 1'b0;
-  end
-
-  wire src_link_rst = src_own_rst || src_rq_reg || src_echo || dst_rq_seen;
-  wire dst_link_rst = dst_own_rst || dst_rq_reg || dst_echo || src_rq_seen;
 
 `else
   assign src_link_rst = src_own_rst;
@@ -178,30 +162,6 @@ module apron_sync_handshake_fv #(
     assume (f_dst_leaves_covered);
 `endif
   end
-
-`ifdef FV_SPACED_RESETS
-  // Each own reset begins only once the link has been up, both link resets off, for two edges
-  // of each clock, so that no stale request or echo is still crossing.
-  reg [1:0] f_src_up_edges = 2'd0;
-  reg [1:0] f_dst_up_edges = 2'd0;
-  wire f_link_up = !src_link_rst && !dst_link_rst;
-  always @(posedge src_clk) begin
-    if (!f_link_up) f_src_up_edges <= 2'd0;
-    else if (f_src_up_edges != 2'd3) f_src_up_edges <= f_src_up_edges + 2'd1;
-  end
-  always @(posedge dst_clk) begin
-    if (!f_link_up) f_dst_up_edges <= 2'd0;
-    else if (f_dst_up_edges != 2'd3) f_dst_up_edges <= f_dst_up_edges + 2'd1;
-  end
-  wire f_link_settled = f_link_up && f_src_up_edges >= 2'd2 && f_dst_up_edges >= 2'd2;
-  // The reset's own rise is not yet in the link: judged on the step before it.
-  reg  f_link_settled_before;
-  always @($global_clock) f_link_settled_before <= f_link_settled;
-  always @(*) begin
-    if (f_src_started && src_own_rst && !f_src_rst_before) assume (f_link_settled_before);
-    if (f_dst_started && dst_own_rst && !f_dst_rst_before) assume (f_link_settled_before);
-  end
-`endif
 
   // Tagged words: the first accepted send of word A and a later one of word B are followed;
   // no other accepted send carries A or B. Word V is any word, followed to see if it was sent.
@@ -343,5 +303,108 @@ module apron_sync_handshake_fv #(
       c_source_reset_after_take : cover (f_b_shown && f_a_taken && f_a_sent_up && f_a_reset);
     end
   end
+
+`ifdef FV_LINK_RTL
+  // ------------------------------------------------------------------ the link's own properties
+  // "Resets", Duration: with both clocks running and TCK at most clk / 4, LINK_UP (the tck
+  // side out of link reset) reads 1 in captures from 16 tck periods after the last reset
+  // edge of either side. A capture samples the link reset of the edge before it, so the tck
+  // side is out from the fifteenth tck edge after that reset edge, for as long as every tck
+  // period since has held at least four clk edges. "Handshakes after a link reset": the clk
+  // side leaves at most three clk edges after the tck side, so with four clk edges a tck
+  // period it is out from the sixteenth (the tck side out for good by the fifteenth).
+  localparam [4:0] LinkUpCaptureEdges = 5'd16;
+  localparam [2:0] ClkEdgesPerTck = 3'd4;
+  localparam [4:0] LiveCountMax = 5'd31;
+
+  reg f_tck_clk_before = 1'b0;
+  reg f_clk_clk_before = 1'b0;
+  reg f_tck_link_rst_before = 1'b1;
+  reg f_clk_link_rst_before = 1'b1;
+  reg f_tck_own_rst_before = 1'b1;
+  reg f_clk_own_rst_before = 1'b1;
+  wire f_tck_rise = tck_clk && !f_tck_clk_before;
+  wire f_clk_rise = clk_clk && !f_clk_clk_before;
+  // A reset edge samples the own reset of the step before; an own reset that is high now
+  // has its reset edge still to come.
+  wire f_own_reset_edge =
+      (f_tck_rise && f_tck_own_rst_before) || (f_clk_rise && f_clk_own_rst_before);
+  wire f_own_reset_pending = f_own_reset_edge || tck_own_rst || clk_own_rst;
+
+  // clk edges in the present tck period, counting one at this step's tck edge.
+  reg [2:0] f_clk_edges_in_tck = 3'd0;
+  wire [2:0] f_clk_edges_in_tck_now =
+      (f_clk_rise && f_clk_edges_in_tck != ClkEdgesPerTck) ?
+      f_clk_edges_in_tck + 3'd1 : f_clk_edges_in_tck;
+  // tck edges since the last reset edge of either side, and whether every tck period ended
+  // since had at least four clk edges.
+  reg [4:0] f_live_tck_edges = 5'd0;
+  reg f_live_ratio_ok = 1'b0;
+
+  always @($global_clock) begin
+    f_tck_clk_before      <= tck_clk;
+    f_clk_clk_before      <= clk_clk;
+    f_tck_link_rst_before <= tck_link_rst;
+    f_clk_link_rst_before <= clk_link_rst;
+    f_tck_own_rst_before  <= tck_own_rst;
+    f_clk_own_rst_before  <= clk_own_rst;
+    if (f_tck_rise) f_clk_edges_in_tck <= 3'd0;
+    else f_clk_edges_in_tck <= f_clk_edges_in_tck_now;
+    if (f_own_reset_pending) begin
+      f_live_tck_edges <= 5'd0;
+      f_live_ratio_ok  <= 1'b1;
+    end else begin
+      if (f_tck_rise && f_live_tck_edges != LiveCountMax)
+        f_live_tck_edges <= f_live_tck_edges + 5'd1;
+      if (f_tck_rise && f_clk_edges_in_tck_now < ClkEdgesPerTck) f_live_ratio_ok <= 1'b0;
+    end
+  end
+
+  // Own edges since each own reset last ended, up to 3.
+  reg [1:0] f_tck_own_off_edges = 2'd0;
+  reg [1:0] f_clk_own_off_edges = 2'd0;
+  always @(posedge tck_clk) begin
+    if (tck_own_rst) f_tck_own_off_edges <= 2'd0;
+    else if (f_tck_own_off_edges != 2'd3) f_tck_own_off_edges <= f_tck_own_off_edges + 2'd1;
+  end
+  always @(posedge clk_clk) begin
+    if (clk_own_rst) f_clk_own_off_edges <= 2'd0;
+    else if (f_clk_own_off_edges != 2'd3) f_clk_own_off_edges <= f_clk_own_off_edges + 2'd1;
+  end
+
+  wire f_own_rst_off = !tck_own_rst && !clk_own_rst;
+  wire f_link_up_due =
+      f_own_rst_off && f_live_ratio_ok && f_live_tck_edges >= LinkUpCaptureEdges - 5'd1;
+  wire f_both_up_due = f_own_rst_off && f_live_ratio_ok && f_live_tck_edges >= LinkUpCaptureEdges;
+
+  // A side leaves link reset, and an own reset begins after the first one.
+  wire f_tck_leaves = f_tck_link_rst_before && !tck_link_rst;
+  wire f_clk_leaves = f_clk_link_rst_before && !clk_link_rst;
+  wire f_tck_own_begins = f_src_started && f_dst_started && tck_own_rst && !f_tck_own_rst_before;
+  wire f_clk_own_begins = f_src_started && f_dst_started && clk_own_rst && !f_clk_own_rst_before;
+
+  always @(*) begin
+    if (f_src_started && f_dst_started) begin
+      a_link_up_tck_in_time : assert (!f_link_up_due || !tck_link_rst);
+      a_link_up_clk_in_time : assert (!f_both_up_due || !clk_link_rst);
+    end
+  end
+
+  always @(*) begin
+    if (f_src_started && f_dst_started) begin
+      // Either side may leave the link reset first.
+      c_tck_leaves_first : cover (f_tck_leaves && clk_link_rst);
+      c_clk_leaves_first : cover (f_clk_leaves && tck_link_rst);
+      // Back-to-back resets: an own reset begins a few own edges after the previous one
+      // ended, while its side is still in the link reset of that one.
+      c_tck_reset_in_link_reset :
+      cover (f_tck_own_begins && f_tck_link_rst_before && f_tck_own_off_edges >= 2'd2);
+      c_clk_reset_in_link_reset :
+      cover (f_clk_own_begins && f_clk_link_rst_before && f_clk_own_off_edges >= 2'd2);
+      // The bound is reached with the clocks in the specification's ratio.
+      c_link_up_due : cover (f_both_up_due && !tck_link_rst && !clk_link_rst);
+    end
+  end
+`endif
 
 endmodule

@@ -97,7 +97,7 @@ jtag-long: $(JTAG_LONG_RESULTS)
 # The handshake's two-clock proof (formal/jtag/sync_handshake.sby), outside `make formal` until
 # the JTAG block joins it: make formal-sync-handshake. Each task's verdict in
 # $(BUILD)/formal/sync_handshake.verdict; the target fails unless each prove task is PROVEN and
-# the cover task reaches every cover.
+# each cover task reaches every cover.
 JTAG_FORMAL_PREFIX := $(abspath $(BUILD))/formal/sync_handshake
 
 .PHONY: formal-sync-handshake
