@@ -70,7 +70,7 @@ The test command:
   lockstep comparator) at each of its configurations, Verilator `-Wall` and slang on the
   RTL alone (each waiver an inline `lint_off` with its reason beside it) and with the
   bound checkers; slang on every testbench; Verible's format check (`make format` fixes
-  it).
+  it). One make target per configuration: `make -j$(nproc) lint` runs them side by side.
 - `make elab`: Yosys reads each block at each configuration (the monitor at the default,
   both requirement corners, EXT_TIMEBASE 1, SB_SPARE 0 and 8 and the layout's largest set;
   the funnel at NUM_SOURCES 1, 4 and 8 and both widths; the watch unit at every corner of
@@ -81,7 +81,7 @@ The test command:
   elaborate. For the JTAG block it also checks, with Yosys' own selections on the
   flattened design, that no flop or output of one clock's domain is in the fan-out cone of
   a flop or input of the other except through the synchronizer wrappers (a stray crossing
-  planted on a copy was caught).
+  planted on a copy was caught). One make target per configuration, as for lint.
 - `make formal`: the SymbiYosys proofs in `formal/`, one target per file (`make -j$(nproc)
   formal` runs them side by side); an undecided or timed-out proof fails.
 - `make test`: every unit test, top-level test, ISS comparison, companion test and system
@@ -102,8 +102,10 @@ The test command:
   only with its eqy proof of equivalence (`mutants/<id>.eqy`) passing in the same run, at
   most two per block. The AXI4 checker, the JTAG block and the lockstep comparator join
   `make formal` and `make mutants` at their release closure; they have neither yet.
-- Outside the per-landing CI: `make synth`, `make pnr` and `make gate` (below), and the
-  longer random runs `make axi-check-long`, `make jtag-long` and `make lockstep-long`.
+- Outside the per-landing CI: `make synth`, `make pnr` and `make gate` (below), the
+  longer random runs `make axi-check-long`, `make jtag-long`, `make lockstep-long` and
+  `make tb-arming-probe`, and the JTAG handshake's two-clock proof `make
+  formal-sync-handshake`.
 
 ## What works today
 
@@ -158,7 +160,15 @@ that measured them.
   the cross-trigger alone, with a violation, while FROZEN and disabled; arming next to an
   old-epoch instruction waiting to issue, after a re-enable and after a monitor reset, and
   CSR and M-extension writebacks on the right and the wrong path (`tb/*/script_arm_*`,
-  `tb/*/script_unknown_wb`); and for 1.1,
+  `tb/*/script_unknown_wb`); an arming probe (`tb/*/arm_probe_*`; 170 more runs over
+  every program, both pipelines and EPOCH_W 1 to 4 in `make tb-arming-probe`): fault-free
+  programs with CTRL.ENABLE written 0 then 1 and monitor resets at random points, half
+  right after a taken redirect, where any violation pulse fails the run except the listed
+  limitation after a monitor reset (counted); half the runs use the core model's
+  `hold_stale` front end, which keeps an old-epoch instruction waiting in decode across
+  the redirect fetch so that it issues at pipe_empty (in `make tb-arming-probe`: 10,677
+  arming events, 1,737 with an old-epoch first issue, 213 cases of the limitation, no
+  false violation); and for 1.1,
   checks on spare-slot entries (lost and orphan writeback, wrong static target, stale
   register and memory writes, repeated overruns), exhaustion into the gap, tracking
   resumed behind a gap, the fallback, the gap at the head with a store, and violations of
@@ -208,15 +218,16 @@ that measured them.
   before its first nor outside its window, the Kth hit, the 16-bit count's saturation),
   the first-hit capture and the 32-bit HIT_COUNT counters at saturation. Each property
   also runs as concurrent SVA in `sva/*_props_sva.sv` in the unit and top-level tests.
-- `make coverage`: 99.96% of the lines (2,725 of 2,726) and 99.4% of the branches (1,046 of
-  1,052) of every block's RTL, no exclusions (the two known failures' runs are reported and
-  not merged); not reached: the default arm of the watch
-  unit's SLOT_STATE read case (a line and a branch), the saturation arms of the packer's
-  drop count, the funnel's idle count and the AXI4 checker's completed count and latency
-  sum (the first proved in `make formal`, the others not yet), and the JTAG bus master's
-  wait for a response handshake still busy, which the specification's TCK of at most
-  clk/4 leaves unreachable. Test-plan cover points: 238 of 238; every cover property of
-  `sva/` (253) reached.
+- `make coverage`: 99.8% of the lines (2,757 of 2,762) and 99.3% of the branches (1,053 of
+  1,060) of every block's RTL, no exclusions; not reached: the default arms of the watch
+  unit's SLOT_STATE read case and of the lockstep registers' state decode (a line and a
+  branch each; the latter was reached by earlier runs from their random initial state),
+  the clk side of the JTAG link's round that waits for a low echo (three lines and a
+  branch; `make formal-sync-handshake` reaches and proves it, the simulations do not),
+  and the saturation arms of the packer's drop count, the funnel's idle count and the
+  AXI4 checker's completed count and latency sum (the first proved in `make formal`, the
+  others not yet). Test-plan cover points: 238 of 238; every cover property of `sva/`
+  (253) reached.
 - `make mutants`: 47 of 50 mutants killed (30 monitor rows, re-pointed where the 1.1
   changes moved their lines, none redrawn since no drawn statement was removed; 10 funnel,
   10 watch); m04 and m27
@@ -232,85 +243,68 @@ that measured them.
   | largest | apron_trace | 33,520 | 465,572 | -6.953 | +5.630 | +7.000 | +7.242 |
   | funnel_default | apron_funnel | 9,340 | 127,272 | +0.814 | +6.515 | +8.419 | +10.641 |
   | watch_default | apron_watch | 9,602 | 77,064 | +6.728 | +6.728 | +7.242 | +7.242 |
-  | axi_check_largest | apron_axi_check | 50,935 | 393,242 | +3.000 | +4.616 | +7.242 | +7.242 |
-  | jtag_default | apron_jtag | 3,269 | 31,580 | +10.175 | +10.175 | +11.771 | +11.771 |
+  | axi_check_largest | apron_axi_check | 50,839 | 395,021 | +5.153 | +5.153 | +7.242 | +7.242 |
+  | jtag_default | apron_jtag | 2,908 | 30,567 | +10.111 | +10.111 | +11.745 | +11.745 |
   | lockstep_default | apron_lockstep | 6,676 | 64,610 | +6.439 | +6.439 | +7.207 | +7.207 |
 
-  (`make synth FLOW_CONFIGS="..."`: default, largest, axi_check_largest and jtag_default
-  on this tree; the funnel, watch and lockstep rows on the same RTL of those blocks before
-  the constraints gained their minimum delays, which change no setup figure; the largest
+  (`make synth FLOW_CONFIGS="..."`: axi_check_largest and jtag_default on this tree;
+  default and largest on the same RTL of the monitor; the funnel, watch and lockstep rows
+  on the same RTL of those blocks before the constraints gained their minimum delays,
+  which change no setup figure; the largest
   monitor set is SB_SIZE 8 with
   SB_SPARE 8 at XLEN 64, the AXI4 checker's largest ADDR_W 64, DATA_W 128, ID_W 8 and 16
   writes and reads.) The raw figures below +1 ns are single unbuffered enable nets (257
   loads in the largest's FIFO, 128 on the default's stream-slice enable from
   `m_axis_tready`), which buffering clears; +6.728 and +7.242 are flop-to-port paths into
   the 0.70 output budget of `trigger`, `trig_out` and `trig_pulse`. The worst buffered
-  paths are `m_axis_tready` into the stream slice (largest) and the AXI4 checker's
-  register-bus read. The JTAG block is timed with both
+  paths are the AXI4 checker's write-tracker position into the first-error capture and
+  `m_axis_tready` into the stream slice (largest). The JTAG block is timed with both
   clocks (clk 25 ns, tck 100 ns, asynchronous groups with the handshakes' held words
   bounded to one clk period, the one timing exception, in `flow/apron_jtag.sdc`); its
-  figure is the worse of the two clocks, clk (tck: +19.228 slow, +19.742 fast).
+  figure is the worse of the two clocks.
 
 - Layout (`make pnr`, sky130hd, one 25 ns clock; constraints `flow/<top>.sdc`, every port
-  with a maximum and, since this tree, a minimum delay; no false or multicycle path in the
-  single-clock blocks; sign-off takes the worst slack over every path group at each
-  corner):
+  with a maximum and a minimum delay; no false or multicycle path in the single-clock
+  blocks; sign-off takes the worst slack over every path group at each corner): `make pnr
+  NUM_CORES=3` of the four configurations on this tree's RTL, constraints and flow
+  settings, four at once on six cores (funnel 1 h 51 min, watch unit 1 h 55 min, default
+  2 h 11 min, largest 3 h 30 min); each: every net routed, 0 router DRC violations, no
+  negative setup or hold slack at either corner, no slew, capacitance or fanout violation:
 
-  - With the minimum delays: `make pnr` at default, largest, funnel_default and
-    watch_default was started on this tree's RTL and constraints (every file of the four
-    blocks' file lists, the defines, the constraints and the flow settings compared with
-    this tree's: identical). Hold repair at clock-tree synthesis now works on the port paths
-    (end points with hold violations before repair and hold buffers inserted: default 476
-    and 553, largest 820 and 1,219, funnel 2,199 and 687, watch unit 222 and 375).
-    None had finished when this was written (about 3.5 hours on eight cores shared with
-    the test runs), so no sign-off figure of this tree exists yet: the largest and the
-    funnel were in detailed routing after their antenna repair passes (0 violations before
-    the last repair, 89 and then 9 antenna violations on the largest), the default at 21
-    router violations in the router's stubborn-tile iterations, and the watch unit,
-    restarted on four threads after two single-thread iterations that left 6,145, at 6,386
-    after its first.
-  - Before the minimum delays (the setup delay was also the minimum, so no port-to-flop
-    or flop-to-port hold check could fail, and the hold figures below are those of
-    register-to-register paths only): `make pnr NUM_CORES=4 FLOW_CONFIGS="default
-    largest"` on the monitor's release 1.1 RTL, every net routed, 0 router DRC
-    violations, no negative slack, no slew, capacitance or fanout violation:
+  | config | top | cells | utilisation | slow setup | slow hold | fast setup | fast hold |
+  | --- | --- | --- | --- | --- | --- | --- | --- |
+  | default | apron_trace | 23,046 | 46.8% | +4.477 | +0.528 | +6.346 | +0.214 |
+  | largest | apron_trace | 58,996 | 36.4% | +3.980 | +0.489 | +6.142 | +0.181 |
+  | funnel_default | apron_funnel | 15,605 | 50.5% | +0.763 | +0.439 | +3.529 | +0.177 |
+  | watch_default | apron_watch | 13,007 | 48.9% | +4.934 | +0.390 | +6.537 | +0.192 |
 
-    | config | cells | utilisation | slow setup | slow hold | fast setup | fast hold | slew / cap violations |
-    | --- | --- | --- | --- | --- | --- | --- | --- |
-    | default | 22,485 | 47.0% | +4.483 | +0.905 | +6.346 | +0.285 | 0 / 0 |
-    | largest | 55,729 | 35.7% | +4.090 | +0.884 | +6.182 | +0.255 | 0 / 0 |
+  (slack in ns, from the extracted routed design; slow ss 100 C 1.60 V, fast ff -40 C
+  1.95 V.) Hold repair at clock-tree synthesis inserted 523, 1,219, 687 and 375 hold
+  buffers, mostly on the port paths that the minimum delays now time. The default runs at
+  CORE_UTILIZATION 39 (at 40 a met4 power strap ended beside the right-edge pins and left
+  21 spacing violations that detailed route did not clear); the largest at 30 with
+  PLACE_DENSITY 0.50; the largest and the watch unit repair slew and capacitance 20%
+  inside their limits (SLEW_MARGIN, CAP_MARGIN), the default and the funnel set neither
+  margin.
 
-    (slack in ns, from the extracted routed design.) The worst setup path of both is the
-    monitor's registered `trigger` into its 0.70 output budget. The largest configuration
-    (SB_SIZE 8 + SB_SPARE 8, XLEN 64, FIFO_DEPTH 32, TDATA_WIDTH 256) runs at
-    CORE_UTILIZATION 30 and PLACE_DENSITY 0.50 and repairs slew and capacitance 20% inside
-    their limits (SLEW_MARGIN, CAP_MARGIN), which cleared its post-route slew and
-    capacitance violations of 1.0; the default configuration sets neither margin. The
-    funnel and the watch unit (whose configuration sets both margins) were laid out at
-    their defaults on their 1.0 RTL (`make pnr FLOW_CONFIGS="funnel_default
-    watch_default"`: every net routed, 0 DRC, worst setup +1.849 and +4.836 ns slow, hold
-    positive at both corners, no slew or capacitance violation).
-
-- Gate level (`make gate`, 8 passed, on this tree): the synthesized netlist of every
-  laid-out configuration runs one top-level test against its reference, in Verilator with
-  the PDK's functional cell models, and a from-X reset check in Icarus with unit delays
-  (every flop starting unknown, 300 idle cycles after reset, every control output known,
-  and the values the specifications give out of reset): the monitor's default
-  (`random_1_s3`: random faults and tready) and largest (`inject_calls_s3` with long
-  tready-low stretches, which fill the 33-entry FIFO and drop records), the funnel
-  (`n4_w128_races`) and the watch unit (`x32_n4_reset_ops_s3`, resets in operation and
-  SLVERR cases). Verilator runs the PDK's cell models with the four primitives of
-  `tests/gate/sky130_udp_verilator.v` in place of `primitives.v`: with the stock
-  primitives a flop's new value reaches the next flop within the same edge in Verilator
-  (seen on a three-flop chain).
-- CI time: `.ci/run` in a fresh clone with an empty HOME, restricted to two cores
-  (`taskset -c 0,1`, nproc 2) beside four layout runs, had 268 results after 77 minutes,
-  far behind the previous tree's whole run (74.2 minutes), so it was stopped and resumed
-  in the same clone on all eight cores (with the layouts): the rest took 1,856 s and
-  closed `805 passed, 1 failed`, the failure being `make coverage`, which counted the two
-  known failures' runs; with the coverage target mended, `.ci/run` again in the same
-  clone at this tree (incremental, 1,938 s) closed `806 passed, 0 failed`. No two-core
-  time of this tree was measured.
+- Gate level (`make gate GATE_SYNTH=0` on the netlists of the layouts above: 8 passed):
+  the synthesized netlist of every laid-out configuration runs one top-level test
+  against its reference, in Verilator with the PDK's functional cell models, and a
+  from-X reset check in Icarus with unit delays (every flop starting unknown, 300 idle
+  cycles after reset, every control output known, and the values the specifications give
+  out of reset): the monitor's default (`random_1_s3`: random faults and tready) and
+  largest (`inject_calls_s3` with long tready-low stretches, which fill the 33-entry
+  FIFO and drop records), the funnel (`n4_w128_races`) and the watch unit
+  (`x32_n4_reset_ops_s3`, resets in operation and SLVERR cases). Verilator runs the
+  PDK's cell models with the four primitives of `tests/gate/sky130_udp_verilator.v` in
+  place of `primitives.v`: with the stock primitives a flop's new value reaches the next
+  flop within the same edge in Verilator (seen on a three-flop chain).
+- CI time: `.ci/run` in a fresh clone of this tree with an empty HOME, restricted to two
+  cores (`taskset -c 6,7`, nproc 2; a layout ran on four other cores): 3,218 s (53.6
+  minutes), closing `836 passed, 0 failed`. Test builds link one shared build of
+  Verilator's run-time library and compile each model as one C++ file, lint and elab run
+  one target per configuration, and the funnel's test builds are unoptimised; the
+  previous tree took 74.2 minutes.
 
 ### Trace funnel (apron_funnel)
 
@@ -390,14 +384,21 @@ that measured them.
   (`legal_alone_resets`) and of 300 reads and then 300 writes in flight
   (`paused_counts`: one capacity error each and nothing else), and the same at the
   default parameters (ADDR 32 / DATA 64 / ID 4 / MAX 4) in `make axi-check-long`, as
-  they need a build of their own; a unit test of the lane
+  they need a build of their own; directed and random tests of the sync wait's edges
+  (`axi_check/*/sync_*`: a quiet run broken by one VALID on each channel in its last
+  cycle, QUIET 1 and 65,535 and a time-out changed mid-run, STATUS at every edge of the
+  wait and the paused mode, a port reset mid-run, the rules still judged in the wait,
+  statistics frozen in it, the specification's stated limits of the quiet run, random
+  checker resets with idle stretches near QUIET); a unit test of the lane
   calculator at every DATA_W, the address rules at every ADDR_W and DATA_W pair, a
   handshake unit and a statistics unit.
 - Measured by `make test` (`make axi-check` prints them): 160,133 legal transactions with
   no error; 49 of 49 rules, one injected fault each, flagged with their rule on
   `error_pulse` exactly two cycles after the pins, at both sets. Of `make
-  axi-check-long`, the six default-parameter sync-wait tests passed on this tree's RTL;
-  the third set and the long runs were not run on it (on the previous tree: 49 of 49 at
+  axi-check-long`, the six default-parameter sync-wait tests passed on the RTL before
+  the quiet run moved into its own unit (the checker proved equivalent to that RTL by
+  Yosys `equiv_induct`) and were not rerun since; the third set and the long runs were not
+  run on it (on the previous tree: 49 of 49 at
   the third set, 1,115,180 legal transactions in all).
 
 ### JTAG run control (apron_jtag)
@@ -414,6 +415,9 @@ that measured them.
   halt on any unmasked `trig_in` in the next clk cycle) on `clk`. Only the two
   synchronizer wrappers cross: a two-flop bit synchronizer and a four-phase
   (return-to-zero) request/acknowledge handshake whose word is held until acknowledged.
+  A reset of either side resets the other's handshake ends through the link, whose every
+  link reset is a round answered only by an echo sampled since it began, so each side
+  leaves its link reset only after the other has entered its own.
 - Tests (`jtag/*`, `unit/jtag_tap/table`, `unit/jtag_runctl/n8`,
   `unit/sync_handshake/ratios`): a bit-banged JTAG driver at random TCK-to-clk ratios and
   phases (TCK from clk/2, beyond the specification's clk/4, to slower) against a
@@ -436,9 +440,12 @@ that measured them.
   clocks, WIDTH 4, each synchronizer's first flop free to settle one edge late): under the
   link's guarantee of the specification ("Clock-domain crossings"), the handshake takes no
   word twice, none that no send loaded, in send order, with the specification's edge
-  counts (proven, abc pdr), also behind a model of the link whose resets are spaced by the
-  link's settling (proven); the covers of the timing corners and reset outcomes are
-  reached. Its task `link`, the link model with free resets, fails (see Known issues).
+  counts (proven, abc pdr, 65 s); behind the link itself (`apron_jtag_link`) from free
+  resets of both sides, one task per direction, the same properties and the link's own:
+  its guarantee and LINK_UP within the specification's 16 tck periods at TCK up to clk/4
+  (proven, 2,104 s and 3,349 s; both tasks fail on the previous link); the covers of the
+  timing corners, the reset outcomes, either side leaving first and back-to-back resets
+  are reached. All five tasks passed on this tree.
 - Measured by `make test`: halt on trigger 1 clk cycle from `trig_in` to `halt_req` in
   every trigger halt of every run.
 
@@ -472,12 +479,6 @@ that measured them.
 Each failing test stays in the suite and is listed in `tests/known_failures.txt` too; none
 is listed today.
 
-- The JTAG link's reset exchange does not always give the guarantee the handshakes rely
-  on (each side's link reset begins before the other side leaves its own): with a second
-  own reset of one side a few edges after its first request cleared, a stale echo clears
-  the new request early, and the other side may see no reset; a word can then be dropped
-  with both sides out of reset (`make formal-sync-handshake`, task `link`, on a model of
-  the specification's link). Simulation has not shown it.
 - The AXI4 checker after a reset of its own alone, or after a paused count left its
   range, waits for a port-reset cycle or a quiet run of QUIET cycles (RESP_TIMEOUT, or 256
   with the time-outs off) before it tracks again; the specification lists what a quiet
@@ -485,8 +486,19 @@ is listed today.
   whose data led its address across the reset, a W burst paused for a whole quiet run).
 - After a monitor reset, until the first fetch is captured, the first issue can only take
   its own decode epoch: an old-epoch instruction issuing at the first pipe_empty with no
-  fetch captured since the reset is taken as right-path.
-
+  fetch captured since the reset is taken as right-path, and the rest of that session is
+  judged against the old epoch: its right-path completions raise PCSEQ, STALE_REG and
+  STALE_MEM until the next disable or monitor reset (213 such sessions in the 10,677
+  arming events of `make tb-arming-probe`, whose core holds old-epoch instructions in
+  decode on purpose).
+- The core model executes RV32I and RV64I only (an unknown encoding on the right path
+  stops it), so CSR and M-extension writebacks are tested by directed scripts
+  (`tb/*/script_unknown_wb`), not in random programs or the arming probe.
+- The JTAG testbench's reference does not model a BUS or RUNCTL update refused in the few
+  tck edges after BUSY falls or after LINK_UP rises, while a handshake still returns to
+  zero (the specification's "Handshake timing" and "Resets"); no run has met one. The
+  handshake proof's edge counts are checked in simulation by the unit test's lanes, not
+  yet also written as bound SVA.
 - The detection misses (228 of 16,101 fired faults, `tb/detection_table`) all sit in the
   specification's blind windows: RAW is not checked from the first overrun until the pipe
   drains (the requirements ask for that pause), and an untracked completion (one in the
@@ -523,24 +535,15 @@ is listed today.
   the monitor's in-flight accounting, tap capture and timebase for itself; sharing them
   would mean new ports between units and their tests.
 - The mutant proofs (m04, m27, m37) hold at the default parameters only.
-- The AXI4 checker, the JTAG block and the lockstep comparator have no proofs and no
-  mutant rows yet (they join at their release closure); they have not been laid out, only
-  synthesized (`make synth`). The JTAG block's handshake is checked in simulation and by
-  the bound checker only, not yet proved with two clocks.
+- The AXI4 checker, the JTAG block and the lockstep comparator have no proofs in `make
+  formal` and no mutant rows yet (they join at their release closure; the JTAG handshake
+  and link proof runs in `make formal-sync-handshake`, outside CI); they have not been
+  laid out, only synthesized (`make synth`).
 - The JTAG block's IR and DR parallel registers update on the rising TCK edge that leaves
   Update-IR or Update-DR, half a period after the standard's falling edge (its
   specification states it); a debugger sees no difference.
-- The layouts with the ports' minimum delays have not finished (see "Layout"), so no
-  layout of this tree is signed off: hold at the ports is repaired but not yet confirmed
-  after routing. The funnel and the watch unit were last laid out complete on their 1.0
-  RTL; the largest legal funnel (NUM_SOURCES 8, IN_DEPTH 32, TDATA_WIDTH 256: 65,792 FIFO
+- The largest legal funnel (NUM_SOURCES 8, IN_DEPTH 32, TDATA_WIDTH 256: 65,792 FIFO
   flops) is not laid out.
-- CI on a two-core machine: 74.2 minutes on the previous tree, inside the 75-minute limit
-  by under a minute; this tree adds two unit builds and a proof, so it is likely over the
-  limit, and its two-core time was not measured (the two-core run made beside four layout
-  runs was far behind and was stopped; see "CI time"). Most of it is the Verilator builds
-  (about 100 test builds and the 50 mutant builds): that time must be won back before
-  anything else is added.
 - `make pnr`, `make gate` and `make synth` stay outside the per-landing CI (`make pnr` of
-  the four configurations ran over three hours on eight cores without finishing, beside
-  other work; about 10 minutes for `make gate` with its synthesis).
+  the four configurations took 3 h 30 min on six cores; about 10 minutes for `make gate`
+  with its synthesis).
