@@ -314,6 +314,27 @@ rule names in lower case, e.g.         and tracker rule, the overflows and the  
                                        beat or a last R beat
 ``c_sticky_clear_with_error``          a STICKY write in a capture cycle with a    ``registers``
                                        rule firing
+``c_checker_reset_w_paused``,          ``rst_n`` low while that direction is       ``sync_port_reset``
+``c_checker_reset_r_paused``           paused (not the first reset)
+``c_w_sync_left_r_waiting``,           one direction's quiet run completes while   ``sync_one_channel*``
+``c_r_sync_left_w_waiting``            the other stays in the sync wait
+``c_w_valid_at_quiet_end``,            a VALID of the direction in the cycle that  ``sync_one_channel*``
+``c_r_valid_at_quiet_end``             would complete its quiet run
+``c_w_quiet_timeout_1``,               a quiet run completes with RESP_TIMEOUT 1   ``sync_quiet_len``
+``c_r_quiet_timeout_1``
+``c_w_quiet_timeout_max``,             a quiet run completes with RESP_TIMEOUT     ``sync_quiet_max``
+``c_r_quiet_timeout_max``              65,535
+``c_w_quiet_past_len``,                a quiet run completes with its count past   ``sync_quiet_max``,
+``c_r_quiet_past_len``                 QUIET (the time-out lowered in the run)     ``sync_random``
+``c_w_port_reset_mid_run``,            a port-reset cycle in the sync wait with    ``sync_port_reset``
+``c_r_port_reset_mid_run``             quiet cycles counted
+``c_w_quiet_disabled``,                a quiet run completes with CTRL.ENABLE 0    ``sync_quiet_len``
+``c_r_quiet_disabled``
+``c_w_sync_hs_rule``,                  a reset-VALID, VALID-drop, payload or       ``sync_judged``
+``c_r_sync_hs_rule``                   READY time-out rule of the direction
+                                       fires in its sync wait
+``c_w_sync_ready_timeout``,            a READY time-out alone in the sync wait     ``stress``
+``c_r_sync_ready_timeout``
 =====================================  ==========================================  =================
 
 Companion blocks

@@ -1,8 +1,8 @@
 // Test-plan cover points of apron_axi_check (doc/testplan.rst), bound to it: every rule of
 // the rule vector, the shapes of the observed traffic (burst types, narrow, unaligned,
 // exclusive, data before address, interleaved reads), the paused modes and their drains, the
-// sync wait's entries and exits, resets in operation, bus errors by case and clears in the cycle
-// of an event. `make coverage` requires each by name.
+// sync wait's entries, exits and quiet runs, resets in operation, bus errors by case and clears
+// in the cycle of an event. `make coverage` requires each by name.
 `include "apron_defs.vh"
 
 module apron_axi_check_cover #(
@@ -43,6 +43,11 @@ module apron_axi_check_cover #(
     input wire                     r_sync_wait,
     input wire [              4:0] w_tracked,
     input wire [              4:0] r_tracked,
+    // the quiet run's inputs: RESP_TIMEOUT, CTRL.ENABLE and each direction's quiet count
+    input wire [             15:0] resp_timeout,
+    input wire                     ctrl_enable,
+    input wire [             15:0] w_quiet_count,
+    input wire [             15:0] r_quiet_count,
     // the register bus behind the AXI4-Lite slave
     input wire                     reg_wr_en,
     input wire [`APRON_ADDR_W-1:0] reg_wr_addr,
@@ -61,6 +66,11 @@ module apron_axi_check_cover #(
   // to 1), and whether the cycle before was a port-reset cycle.
   logic              c_aresetn;
   logic              c_aresetn_before;
+  logic              c_awvalid;
+  logic              c_wvalid;
+  logic              c_bvalid;
+  logic              c_arvalid;
+  logic              c_rvalid;
   logic              c_aw_beat;
   logic [ADDR_W-1:0] c_awaddr;
   logic [       7:0] c_awlen;
@@ -82,6 +92,11 @@ module apron_axi_check_cover #(
     if (!rst_n) begin
       c_aresetn <= 1'b1;
       c_aresetn_before <= 1'b1;
+      c_awvalid <= 1'b0;
+      c_wvalid <= 1'b0;
+      c_bvalid <= 1'b0;
+      c_arvalid <= 1'b0;
+      c_rvalid <= 1'b0;
       c_aw_beat <= 1'b0;
       c_w_beat <= 1'b0;
       c_b_beat <= 1'b0;
@@ -90,6 +105,11 @@ module apron_axi_check_cover #(
     end else begin
       c_aresetn <= port_aresetn;
       c_aresetn_before <= c_aresetn;
+      c_awvalid <= axi_awvalid;
+      c_wvalid <= axi_wvalid;
+      c_bvalid <= axi_bvalid;
+      c_arvalid <= axi_arvalid;
+      c_rvalid <= axi_rvalid;
       c_aw_beat <= port_aresetn && axi_awvalid && axi_awready;
       c_w_beat <= port_aresetn && axi_wvalid && axi_wready;
       c_b_beat <= port_aresetn && axi_bvalid && axi_bready;
@@ -153,6 +173,18 @@ module apron_axi_check_cover #(
         word == 12'h008 || word == 12'h014 || (word >= 12'h040 && word <= 12'h064) ||
         (word >= 12'h080 && word <= 12'h090) || (word >= 12'h0A0 && word <= 12'h0B0);
   endfunction
+  // The quiet run (Synchronisation): QUIET is RESP_TIMEOUT, else 256; a cycle of the sync wait
+  // that is not a port-reset cycle and has none of the direction's VALIDs 1 counts, and the run
+  // completes when the count, that cycle included, is QUIET or more.
+  wire [16:0] quiet_len = {1'b0, (resp_timeout != 16'd0) ? resp_timeout : 16'd256};
+  wire [16:0] w_quiet_with = {1'b0, w_quiet_count} + 17'd1;
+  wire [16:0] r_quiet_with = {1'b0, r_quiet_count} + 17'd1;
+  wire w_dir_valid = c_awvalid || c_wvalid || c_bvalid;
+  wire r_dir_valid = c_arvalid || c_rvalid;
+  wire w_run_done = w_sync_wait && c_aresetn && !w_dir_valid && w_quiet_with >= quiet_len;
+  wire r_run_done = r_sync_wait && c_aresetn && !r_dir_valid && r_quiet_with >= quiet_len;
+  // The handshake rules (reset VALID, VALID drop, payload, READY time-out) of each channel.
+  wire [4:0] hs_rules = rules[4:0] | rules[9:5] | rules[14:10] | rules[19:15];
   wire ctrl_write = reg_wr_en && reg_wr_addr[11:2] == 10'h004 && reg_wr_strb[0];
   wire any_rule = |rules;
 
@@ -336,6 +368,60 @@ module apron_axi_check_cover #(
   ) && (w_tracked != 5'd0 || r_tracked != 5'd0));
   c_irq :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
+  c_checker_reset_w_paused :
+  cover property (@(posedge clk) reset_seen && !rst_n && $past(rst_n) && w_paused);
+  c_checker_reset_r_paused :
+  cover property (@(posedge clk) reset_seen && !rst_n && $past(rst_n) && r_paused);
+
+  // ---------------------------------------------------------------- quiet runs of the sync wait
+  // One direction synchronised by its quiet run while the other stays in the sync wait.
+  c_w_sync_left_r_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) w_run_done && r_sync_wait && !r_run_done);
+  c_r_sync_left_w_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) r_run_done && w_sync_wait && !w_run_done);
+  // A VALID in the cycle that would have completed the run restarts it.
+  c_w_valid_at_quiet_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      w_sync_wait && c_aresetn && w_dir_valid && w_quiet_with == quiet_len);
+  c_r_valid_at_quiet_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      r_sync_wait && c_aresetn && r_dir_valid && r_quiet_with == quiet_len);
+  // Runs completed at the ends of RESP_TIMEOUT's range.
+  c_w_quiet_timeout_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) w_run_done && resp_timeout == 16'd1);
+  c_r_quiet_timeout_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) r_run_done && resp_timeout == 16'd1);
+  c_w_quiet_timeout_max :
+  cover property (@(posedge clk) disable iff (!rst_n) w_run_done && resp_timeout == 16'hFFFF);
+  c_r_quiet_timeout_max :
+  cover property (@(posedge clk) disable iff (!rst_n) r_run_done && resp_timeout == 16'hFFFF);
+  // A run completed with its count past QUIET: QUIET was lowered during it (RESP_TIMEOUT
+  // lowered, or set from 0 to less than 256).
+  c_w_quiet_past_len :
+  cover property (@(posedge clk) disable iff (!rst_n) w_run_done && w_quiet_with > quiet_len);
+  c_r_quiet_past_len :
+  cover property (@(posedge clk) disable iff (!rst_n) r_run_done && r_quiet_with > quiet_len);
+  // A port-reset cycle ends a run already under way.
+  c_w_port_reset_mid_run :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !c_aresetn && w_sync_wait && w_quiet_count != 16'd0);
+  c_r_port_reset_mid_run :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !c_aresetn && r_sync_wait && r_quiet_count != 16'd0);
+  // Reporting off does not stop the run.
+  c_w_quiet_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n) w_run_done && !ctrl_enable);
+  c_r_quiet_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n) r_run_done && !ctrl_enable);
+  // Handshake rules and READY time-outs of a direction's channels are judged in its sync wait.
+  c_w_sync_hs_rule :
+  cover property (@(posedge clk) disable iff (!rst_n) w_sync_wait && (|hs_rules[2:0]));
+  c_r_sync_hs_rule :
+  cover property (@(posedge clk) disable iff (!rst_n) r_sync_wait && (|hs_rules[4:3]));
+  c_w_sync_ready_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) w_sync_wait && (|rules[17:15]));
+  c_r_sync_ready_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) r_sync_wait && (|rules[19:18]));
 
   // ---------------------------------------------------------------- bus errors
   c_slverr_unmapped_read :
@@ -373,4 +459,9 @@ bind apron_axi_check apron_axi_check_cover #(
     .ADDR_W(ADDR_W),
     .DATA_W(DATA_W),
     .ID_W  (ID_W)
-) u_axi_check_cover (.*);
+) u_axi_check_cover (
+    .*,
+    .ctrl_enable  (u_regs.enable_reg),
+    .w_quiet_count(u_wtrack.u_quiet.quiet_reg),
+    .r_quiet_count(u_rtrack.u_quiet.quiet_reg)
+);

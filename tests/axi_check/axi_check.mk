@@ -100,27 +100,6 @@ $(eval $(call axi_check_sync_tests,a64_d64_i4_w1r16,3,100000,AXI_CHECK_LONG_RESU
 # The default parameters, a build of their own: outside `make test`, for its time.
 $(eval $(call axi_check_sync_tests,a32_d64_i4_m4,4,25000,AXI_CHECK_LONG_RESULTS))
 
-# The figures, from the logs of the runs: legal transactions checked with no false error, and
-# every rule's injected fault, flagged with its rule, and how many cycles after the pins.
-AXI_CHECK_RESULTS := $(filter $(RESULTS)/axi_check/%,$(TEST_RESULTS))
-.PHONY: axi-check axi-check-figures axi-check-long
-axi-check: $(AXI_CHECK_RESULTS)
-	@$(MAKE) --no-print-directory BUILD=$(BUILD) axi-check-figures
-
-axi-check-figures:
-	@for result in $(AXI_CHECK_RESULTS) $(wildcard $(AXI_CHECK_LONG_RESULTS)); do \
-	  echo "$$(cut -d' ' -f1 $$result 2>/dev/null || echo MISSING) $${result#$(RESULTS)/}"; \
-	done; \
-	for log in $(LOGS)/axi_check/*_faults.log; do \
-	  [ -f $$log ] || continue; \
-	  echo "$$(basename $$log .log): $$(grep -h 'figure: faults flagged' $$log | sed 's/.*figure: //')"; \
-	done; \
-	grep -h "figure: legal transactions" $(LOGS)/axi_check/*.log 2>/dev/null \
-	  | awk '{n += $$5} END {print "legal transactions with no error, all runs: " n+0}'
-
-axi-check-long: $(AXI_CHECK_LONG_RESULTS)
-	@for result in $^; do echo "$$(cut -d' ' -f1 $$result) $${result#$(RESULTS)/}"; done
-
 # ---- per parameter set: the sync wait's corners. A quiet run broken in its last cycle by one
 # VALID of one channel (QUIET 256 and 37); QUIET 1, RESP_TIMEOUT raised in a run, reporting off
 # in a run; QUIET 65,535; the exact cycles of STATUS and of the first judged beat; port and
@@ -143,3 +122,24 @@ $(eval $(call axi_check_sync_corner_tests,a32_d32_i1_m1,1,100000,TEST_RESULTS))
 $(eval $(call axi_check_sync_corner_tests,a64_d128_i8_m16,2,100000,TEST_RESULTS))
 $(eval $(call axi_check_sync_corner_tests,a64_d64_i4_w1r16,3,1000000,AXI_CHECK_LONG_RESULTS))
 $(eval $(call axi_check_sync_corner_tests,a32_d64_i4_m4,4,1000000,AXI_CHECK_LONG_RESULTS))
+
+# The figures, from the logs of the runs: legal transactions checked with no false error, and
+# every rule's injected fault, flagged with its rule, and how many cycles after the pins.
+AXI_CHECK_RESULTS := $(filter $(RESULTS)/axi_check/%,$(TEST_RESULTS))
+.PHONY: axi-check axi-check-figures axi-check-long
+axi-check: $(AXI_CHECK_RESULTS)
+	@$(MAKE) --no-print-directory BUILD=$(BUILD) axi-check-figures
+
+axi-check-figures:
+	@for result in $(AXI_CHECK_RESULTS) $(wildcard $(AXI_CHECK_LONG_RESULTS)); do \
+	  echo "$$(cut -d' ' -f1 $$result 2>/dev/null || echo MISSING) $${result#$(RESULTS)/}"; \
+	done; \
+	for log in $(LOGS)/axi_check/*_faults.log; do \
+	  [ -f $$log ] || continue; \
+	  echo "$$(basename $$log .log): $$(grep -h 'figure: faults flagged' $$log | sed 's/.*figure: //')"; \
+	done; \
+	grep -h "figure: legal transactions" $(LOGS)/axi_check/*.log 2>/dev/null \
+	  | awk '{n += $$5} END {print "legal transactions with no error, all runs: " n+0}'
+
+axi-check-long: $(AXI_CHECK_LONG_RESULTS)
+	@for result in $^; do echo "$$(cut -d' ' -f1 $$result) $${result#$(RESULTS)/}"; done
