@@ -686,7 +686,7 @@ apron_sync_handshake    both        four-phase request/acknowledge handshake, he
 ======================  ==========  ================================================================
 
 Bound checkers: ``sva/apron_sync_handshake_sva.sv`` (the four phases in order on each
-side, busy and the acknowledge high after a reset, held word stable while busy and for two
+side and within the edge counts of `Handshake timing`_, busy and the acknowledge high after a reset, held word stable while busy and for two
 destination edges before a take, no send while busy accepted, the word taken equal to the
 held one and to the latest word a send loaded, through any reset, no loaded word taken
 twice, ``dst_valid`` one cycle per taken word), ``sva/apron_jtag_tap_sva.sv`` (the state table, five TMS-high edges to
