@@ -400,6 +400,22 @@ cause, each trigger index, step 1 and N, every run-control state and resets
 (``unit/jtag_runctl/n8``); words each way at random clock ratios, sends while busy, resets
 and bit changes each way (``unit/sync_handshake/ratios``).
 
+Points of ``sva/apron_jtag_link_cover.sv``, bound to ``apron_jtag_link``, one set per side
+(``tck`` and ``clk``), reached by ``unit/jtag_link/*`` (random own resets of either side,
+back-to-back, at random clock ratios; the tck side's late-echo rounds only at TCK near or
+above clk, in ``any_ratio_seed43``):
+
+=========================================  ====================================================
+point                                      reached when
+=========================================  ====================================================
+``c_link_tck_round_by_request``,           a link reset begins outside the own reset, from the
+``c_link_clk_round_by_request``            other side's request seen here
+``c_link_tck_round_by_late_echo``,         a link reset begins from a late echo alone (the
+``c_link_clk_round_by_late_echo``          view of an earlier short request)
+``c_link_tck_round_waits_low_echo``,       a round that began with its echo high raises its
+``c_link_clk_round_waits_low_echo``        request on a new low echo sample
+=========================================  ====================================================
+
 Lockstep comparator
 ===================
 
