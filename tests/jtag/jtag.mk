@@ -74,6 +74,15 @@ $(eval $(call jtag_test,bus_reset_sweep_4,+test=bus_reset_sweep +seed=51 +tck_ha
 $(eval $(call jtag_test,bus_reset_sweep_5,+test=bus_reset_sweep +seed=52 +tck_half_min=62500 $(JTAG_PHASES_5),52))
 $(eval $(call jtag_test,status_reset_sweep_4,+test=status_reset_sweep +seed=53 +tck_half_min=50000 $(JTAG_PHASES_4),53))
 $(eval $(call jtag_test,status_reset_sweep_5,+test=status_reset_sweep +seed=54 +tck_half_min=62500 $(JTAG_PHASES_5),54))
+# Refusal windows ("Handshake timing", "Resets"): a BUS start 0 to 8 tck edges after BUSY falls,
+# BUS and RUNCTL updates 0 to 8 tck edges after LINK_UP rises after a clk-side and a tck-side
+# reset, at TCK = clk/4 and clk/7, several phases (ps) of TCK against clk.
+JTAG_WINDOW_PHASES_4 := +phase0=300 +phase1=6550 +phase2=12800 +phase3=19050
+JTAG_WINDOW_PHASES_7 := +phase0=1000 +phase1=9000 +phase2=17000
+$(eval $(call jtag_test,busy_window_4,+test=busy_window +seed=61 +tck_half_min=50000 $(JTAG_WINDOW_PHASES_4),61))
+$(eval $(call jtag_test,busy_window_7,+test=busy_window +seed=62 +tck_half_min=87500 $(JTAG_WINDOW_PHASES_7),62))
+$(eval $(call jtag_test,link_window_4,+test=link_window +seed=63 +tck_half_min=50000 $(JTAG_WINDOW_PHASES_4),63))
+$(eval $(call jtag_test,link_window_7,+test=link_window +seed=64 +tck_half_min=87500 $(JTAG_WINDOW_PHASES_7),64))
 
 # Longer random runs, outside `make test`: make jtag-long
 JTAG_LONG_RESULTS :=

@@ -167,6 +167,35 @@ package jtag_tb_driver_pkg;
       goto_state(finish);
     endtask
 
+    // A DR scan of `length` bits (bit 0 first, TDI only, no random bits) that stops in Pause-DR
+    // with its Update-DR still to come, so that a test can place the update at a chosen edge.
+    task automatic scan_to_pause(bit [MaxScan-1:0] data_in, int length,
+                                 output bit [MaxScan-1:0] data_out);
+      data_out = '0;
+      goto_state(SH_DR);
+      for (int index = 0; index < length; index++) begin
+        bit out_bit;
+        clock(index == length - 1, data_in[index], out_bit);
+        data_out[index] = out_bit;
+      end
+      step(1'b0);  // Exit1 -> Pause
+    endtask
+
+    // From Pause-DR: `stay` more edges in Pause-DR, then Exit2-DR and Update-DR. The update
+    // takes effect at the (stay + 3)-th rising edge from now, the one that leaves Update-DR for
+    // Run-Test/Idle (or Select-DR-Scan when `to_select` is set).
+    task automatic update_from_pause(int unsigned stay, bit to_select = 1'b0);
+      if (state != PA_DR) begin
+        errors++;
+        $display("ERROR: update_from_pause outside Pause-DR (%s)", tap_name(state));
+        return;
+      end
+      repeat (stay) step(1'b0);
+      step(1'b1);  // Pause -> Exit2
+      step(1'b1);  // Exit2 -> Update
+      step(to_select);  // the update edge
+    endtask
+
     // TCK held low for a while (a debugger between operations).
     task automatic idle(int unsigned delay_ps);
       vif.tck = 1'b0;

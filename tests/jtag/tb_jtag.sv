@@ -23,7 +23,10 @@ module tb_jtag;
 
   // ------------------------------------------------------------------ clocks and pins
   logic clk = 1'b0;
-  always #(ClkHalf) clk = ~clk;
+  // clk_stop holds clk low from its next falling edge (the link then waits for it), on the same
+  // grid of half periods
+  bit   clk_stop = 1'b0;
+  always #(ClkHalf) if (!clk_stop || clk) clk = ~clk;
   logic rst_n = 1'b0;
 
   jtag_tb_if pins ();
@@ -336,10 +339,10 @@ module tb_jtag;
   int max_print = 40;
   bit no_busy = $test$plusargs("no_busy");  // leaves the held-response case out of random runs
 
-  task automatic fail(string what);
+  function automatic void fail(string what);
     errors++;
     if (errors <= max_print) $display("ERROR %0t: %s", $time, what);
-  endtask
+  endfunction
 
   // every rising edge of each clock, by index
   time tck_times[$];
@@ -362,12 +365,16 @@ module tb_jtag;
     bit [31:0] data;
     time update_time;
     bit optional;  // a link reset came before the request was presented
+    bit maybe;  // sent inside a refusal window: started only if it shows on the bus
+    longint update_index;
   } access_t;
 
   typedef struct {
     command_t command;
     time update_time;
     bit optional;
+    bit maybe;  // sent inside a refusal window: presented only if the pins show it
+    longint update_index;
   } pending_command_t;
 
   tap_state_e ref_state = TLR;
@@ -422,6 +429,7 @@ module tb_jtag;
   int n_bus_busy_capture = 0, n_bus_not_started = 0, n_runctl_dropped = 0;
   int n_bus_unmatched = 0, n_runctl_unmatched = 0;
   bit in_pause_since_capture;
+  bit capture_probe_busy;  // the design's BUSY at the capture edge
 
   // queues between the domains
   access_t access_queue[$];
@@ -475,6 +483,192 @@ module tb_jtag;
     return value & mask;
   endfunction
 
+  // ---- refusal windows ("Handshake timing" and "Resets", handshakes after a link reset)
+  // A BUS or RUNCTL update is judged refused, accepted, or either (inside a window the
+  // specification gives as a range); an update that may go either way is resolved by what the
+  // clk side shows (the access on the bus, the command on halt_req / resume_req), and BUSY_STICKY
+  // must follow. The windows are timed from two edges the specification names: the tck side
+  // leaving the link reset (LINK_UP) and BUSY falling; the reference takes those edges from the
+  // design's link reset and BUSY, each sampled before every rising tck edge and checked against
+  // the specification's bounds where it gives them.
+  localparam int GateRefuse = 0;
+  localparam int GateMaybe = 1;
+  localparam int GateAccept = 2;
+  localparam int SpecTckPeriod = 8 * ClkHalf;  // TCK at most clk / 4
+  localparam int FastTckGuard = 20;  // edges: no window modelled at a faster TCK
+  bit probe_link_reset = 1'b1, probe_busy = 1'b0, probe_busy_prev = 1'b0;
+  longint link_out_edges = 0;  // edges in a row, this one included, out of the link reset
+  longint link_left_index = -1;  // the edge after which the tck side left the link reset
+  bit clk_left_first = 1'b0;
+  time lr_clk_fall_time = 0, last_link_reset_time = 0, last_clk_reset_time = 0;
+  longint last_busy_fall = -1;  // the edge at which BUSY fell
+  longint resp_departure_index = -1, completion_resp_index = -1;
+  bit completion_valid = 1'b0;
+  // the last accepted send of each tck-side source, and whether a link reset came since
+  longint last_start_index = -1, last_command_index = -1;
+  bit start_link_reset = 1'b1, command_link_reset = 1'b1;
+  bit bus_maybe_pending = 1'b0, runctl_maybe_pending = 1'b0;
+  access_t bus_maybe_access;
+  time window_resolve_time = 0;
+  // the last update's judgement and outcome, for the window tests
+  int last_gate = GateAccept;
+  bit last_refused = 1'b0;
+  int n_gate[2][3];  // [BUS, RUNCTL][refuse, maybe, accept]
+  int n_maybe_refused[2], n_maybe_accepted[2];
+
+  always @(negedge u_dut.lr_clk) lr_clk_fall_time = $time;
+
+  // All periods of TCK from edge `from_index` to the present one are within the specification's
+  // clk / 4.
+  function automatic bit tck_slow_since(longint from_index);
+    for (longint index = (from_index < 1) ? 1 : from_index; index < tck_times.size(); index++) begin
+      if (tck_times[index] - tck_times[index-1] < SpecTckPeriod) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // "Handshakes after a link reset": a send is accepted from the third tck edge after the tck
+  // side leaves the link reset when the clk side has left before it, from the fifth at the
+  // latest; an update before that is refused (and with the link down, at all).
+  function automatic int link_gate(longint index);
+    if (probe_link_reset) return GateRefuse;
+    if (!rst_n || last_clk_reset_time > last_link_reset_time) begin
+      fail("test error: an update after a clk-side reset and before the tck side's link reset");
+      return GateRefuse;
+    end
+    if (link_out_edges >= FastTckGuard) return GateAccept;
+    if (!tck_slow_since(link_left_index)) begin
+      fail("test error: an update near the link coming up at TCK faster than clk / 4");
+      return GateAccept;
+    end
+    if (link_out_edges <= 2) return GateRefuse;
+    if (link_out_edges <= 4) return clk_left_first ? GateAccept : GateMaybe;
+    return GateAccept;
+  endfunction
+
+  // "Handshake timing": the next send of a source can happen from the sixth tck edge after the
+  // previous one at the earliest (each phase three or four edges of the clock that sees it), and
+  // is accepted within 10 tck periods at TCK at most clk / 4.
+  function automatic int handshake_gate(longint index, longint previous, bit reset_since,
+                                        output bit slow);
+    longint since = index - previous;
+    slow = 1'b1;
+    if (previous < 0 || reset_since) return GateAccept;
+    if (since <= 5) return GateRefuse;
+    slow = tck_slow_since(previous);
+    if (slow) return (since >= 10) ? GateAccept : GateMaybe;
+    // faster than the specification's clk / 4: the tests keep sends further apart
+    return (since >= FastTckGuard) ? GateAccept : GateMaybe;
+  endfunction
+
+  // The BUS start at edge `index`: BUSY before the edge, the request handshake, and the window
+  // after BUSY falls (with a slave that answers at once, a start up to 5 tck edges after it can
+  // find the request handshake still returning to zero).
+  function automatic int bus_busy_gate(longint index);
+    int handshake;
+    bit slow;
+    if (access_outstanding_tck) begin
+      if (resp_known && index - resp_tck_index >= 5 && !probe_busy) begin
+        // BUSY fell at the fourth edge after the response left: settle it now
+        resp_tck_index = index - 6;
+        settle_bus(index);
+      end else begin
+        if (!probe_busy) fail("BUSY fell before the fourth tck edge after the response left");
+        return GateRefuse;
+      end
+    end
+    if (ref_bus_busy) return GateRefuse;
+    handshake = handshake_gate(index, last_start_index, start_link_reset, slow);
+    if (handshake == GateRefuse) return GateRefuse;
+    if (completion_valid && !start_link_reset) begin
+      if (last_busy_fall != completion_resp_index + 4 && last_busy_fall != completion_resp_index + 5)
+        fail($sformatf(
+             "BUSY fell at tck edge %0d, the response left after edge %0d: expected the fourth or fifth edge after it",
+             last_busy_fall,
+             completion_resp_index
+             ));
+      // accepted from 10 periods after the previous send at TCK at most clk / 4
+      if (index - last_busy_fall <= 5 && !(slow && handshake == GateAccept)) return GateMaybe;
+    end
+    return GateAccept;
+  endfunction
+
+  function automatic int runctl_gate(longint index);
+    int gate = link_gate(index);
+    int handshake;
+    bit slow;
+    if (gate == GateRefuse) return gate;
+    handshake = handshake_gate(index, last_command_index, command_link_reset, slow);
+    if (!slow && index - last_command_index < FastTckGuard)
+      fail("test error: a RUNCTL update near the previous command at TCK faster than clk / 4");
+    return (handshake < gate) ? handshake : gate;
+  endfunction
+
+  function automatic void bus_start_apply(access_t access);
+    ref_bus_busy = 1'b1;
+    ref_bus_done = 1'b0;
+    ref_bus_resp = '0;
+    ref_bus_error = 1'b0;
+    ref_bus_addr = access.addr;
+    ref_bus_data = (access.op == OpWrite) ? access.data : 32'h0;
+    read_pending = (access.op == OpRead);
+    access_outstanding_tck = 1'b1;
+    resp_known = 1'b0;
+    last_start_index = access.update_index;
+    start_link_reset = 1'b0;
+    completion_valid = 1'b0;
+  endfunction
+
+  // An update inside a window resolved by the clk side
+  function automatic void resolve_bus(bit accepted, access_t access);
+    bus_maybe_pending = 1'b0;
+    window_resolve_time = $time;
+    last_refused = !accepted;
+    if (accepted) begin
+      n_maybe_accepted[0]++;
+      bus_start_apply(access);
+    end else begin
+      n_maybe_refused[0]++;
+      ref_busy_sticky = 1'b1;
+      n_bus_not_started++;
+    end
+  endfunction
+
+  function automatic void resolve_runctl(bit accepted, longint index);
+    runctl_maybe_pending = 1'b0;
+    window_resolve_time = $time;
+    last_refused = !accepted;
+    if (accepted) begin
+      n_maybe_accepted[1]++;
+      last_command_index = index;
+      command_link_reset = 1'b0;
+    end else begin
+      n_maybe_refused[1]++;
+      ref_busy_sticky = 1'b1;
+      n_runctl_dropped++;
+    end
+  endfunction
+
+  // The probes, before each rising tck edge (edge `index`)
+  function automatic void sample_probes(longint index);
+    probe_link_reset = u_dut.lr_tck;
+    probe_busy = u_dut.u_dr.outstanding_reg;
+    if (probe_busy_prev && !probe_busy) last_busy_fall = index - 1;
+    probe_busy_prev = probe_busy;
+    if (probe_link_reset) begin
+      link_out_edges = 0;
+      last_link_reset_time = $time;
+      start_link_reset = 1'b1;
+      command_link_reset = 1'b1;
+    end else begin
+      if (link_out_edges == 0 && index >= 2) begin
+        link_left_index = index - 1;
+        clk_left_first  = !u_dut.lr_clk && lr_clk_fall_time < tck_times[index-2];
+      end
+      link_out_edges++;
+    end
+  endfunction
+
   // tck-domain reset at an edge (trst_n low or Test-Logic-Reset)
   function automatic void tck_reset(longint index);
     ref_ir = IrIdcode;
@@ -512,6 +706,8 @@ module tb_jtag;
       if (resp_value[1]) ref_bus_err_sticky = 1'b1;
       access_outstanding_tck = 1'b0;
       resp_known = 1'b0;
+      completion_valid = 1'b1;
+      completion_resp_index = resp_departure_index;
     end
     if (busy_clear_pending && index > link_settle_index) begin
       ref_bus_busy = 1'b0;
@@ -640,6 +836,7 @@ module tb_jtag;
     tap_state_e next;
     tck_times.push_back($time);
     tck_count++;
+    sample_probes(tck_count);
     reset_edge = !pins.trst_n || (ref_known && ref_state == TLR);
     if (!pins.trst_n) ref_known = 1'b1;
     tms_high_run = (pins.tms && pins.trst_n) ? tms_high_run + 1 : 0;
@@ -660,6 +857,7 @@ module tb_jtag;
             scan_out_bits = '0;
             scan_ir = ref_ir;
             capture_index = tck_count;
+            capture_probe_busy = probe_busy;
             capture_time = $time;
             in_pause_since_capture = 1'b0;
           end
@@ -705,6 +903,9 @@ module tb_jtag;
     bit ok;
     n_scans++;
     if (in_pause_since_capture) n_pause_scans++;
+    if ((scan_ir == IrControl || scan_ir == IrBus) &&
+        (bus_maybe_pending || runctl_maybe_pending || capture_time < window_resolve_time))
+      fail("test error: a CONTROL or BUS capture before a refusal window resolved");
     got = low_bits(scan_out_bits, scan_count);
     if (debug)
       $display(
@@ -725,9 +926,18 @@ module tb_jtag;
         value = MaxScan'(control);
         open_bits = MaxScan'(open32);
       end
-      IrBus: bus_candidates(capture_index, value, second, two, raced, three);
+      IrBus: begin
+        // At the fifth edge after the response left, BUSY may have fallen at the fourth: the
+        // design's BUSY at the capture edge tells which (a scan too short to show it, too).
+        if (access_outstanding_tck && resp_known && capture_index - resp_tck_index == 5 &&
+            !capture_probe_busy) begin
+          resp_tck_index = capture_index - 6;
+          settle_bus(capture_index);
+        end
+        bus_candidates(capture_index, value, second, two, raced, three);
+      end
       IrRunctl: ;
-      default: value = '0;
+      default:  value = '0;
     endcase
     if (scan_ir == IrRunctl) begin
       status_t matched;
@@ -815,6 +1025,8 @@ module tb_jtag;
 
   task automatic control_update(bit [31:0] bits);
     settle_bus(tck_count);
+    if (bus_maybe_pending || runctl_maybe_pending)
+      fail("test error: a CONTROL update before a refusal window resolved");
     if (bits[CtlBusy]) ref_busy_sticky = 1'b0;
     if (bits[CtlBusErr]) ref_bus_err_sticky = 1'b0;
     if (bits[CtlLinkReset]) begin
@@ -826,15 +1038,21 @@ module tb_jtag;
   task automatic bus_update(bit [MaxScan-1:0] bits);
     bit [1:0] op = bits[1:0];
     access_t access;
+    int gate;
     settle_bus(tck_count);
     if (op != OpRead && op != OpWrite) return;
-    if (access_outstanding_tck && resp_known && tck_count - resp_tck_index == 5)
-      fail("test error: a BUS update inside the completion window");
-    if (busy_clear_pending || (!link_sure_up(
-            tck_count
-        ) && rst_n && tck_count > link_settle_index - 17))
-      fail("test error: a BUS update inside the link window");
-    if (ref_bus_busy || !link_sure_up(tck_count)) begin
+    if (bus_maybe_pending || runctl_maybe_pending)
+      fail("test error: a BUS update before a refusal window resolved");
+    if (busy_clear_pending) fail("test error: a BUS update inside the link window");
+    gate = link_gate(tck_count);
+    if (gate != GateRefuse) begin
+      int busy_gate = bus_busy_gate(tck_count);
+      if (busy_gate < gate) gate = busy_gate;
+    end
+    n_gate[0][gate]++;
+    last_gate = gate;
+    last_refused = (gate == GateRefuse);
+    if (gate == GateRefuse) begin
       ref_busy_sticky = 1'b1;
       n_bus_not_started++;
       return;
@@ -846,23 +1064,27 @@ module tb_jtag;
     access.data = bits[36:5];
     access.update_time = $time;
     access.optional = 1'b0;
+    access.maybe = (gate == GateMaybe);
+    access.update_index = tck_count;
+    if (access.maybe && access_queue.size() != 0)
+      fail("test error: a BUS update in a refusal window with a request still queued");
     access_queue.push_back(access);
-    ref_bus_busy = 1'b1;
-    ref_bus_done = 1'b0;
-    ref_bus_resp = '0;
-    ref_bus_error = 1'b0;
-    ref_bus_addr = access.addr;
-    ref_bus_data = (op == OpWrite) ? access.data : 32'h0;
-    read_pending = (op == OpRead);
-    access_outstanding_tck = 1'b1;
-    resp_known = 1'b0;
+    if (access.maybe) begin
+      bus_maybe_pending = 1'b1;
+      bus_maybe_access  = access;
+    end else bus_start_apply(access);
   endtask
 
   task automatic runctl_update(bit [MaxScan-1:0] bits);
     pending_command_t pending;
-    if (!link_sure_up(tck_count)) begin
-      if (tck_count > link_settle_index - 17 && rst_n)
-        fail("test error: a RUNCTL update inside the link window");
+    int gate;
+    if (bus_maybe_pending || runctl_maybe_pending)
+      fail("test error: a RUNCTL update before a refusal window resolved");
+    gate = runctl_gate(tck_count);
+    n_gate[1][gate]++;
+    last_gate = gate;
+    last_refused = (gate == GateRefuse);
+    if (gate == GateRefuse) begin
       ref_busy_sticky = 1'b1;
       n_runctl_dropped++;
       return;
@@ -875,8 +1097,15 @@ module tb_jtag;
     pending.command.trig_mask = bits[23:16];
     pending.command.step_count = bits[39:24];
     pending.update_time = $time;
-    pending.optional = 1'b0;
+    pending.maybe = (gate == GateMaybe);
+    pending.optional = pending.maybe;
+    pending.update_index = tck_count;
     command_queue.push_back(pending);
+    if (pending.maybe) runctl_maybe_pending = 1'b1;
+    else begin
+      last_command_index = tck_count;
+      command_link_reset = 1'b0;
+    end
   endtask
 
   // ------------------------------------------------------------------ clk-side reference
@@ -952,7 +1181,10 @@ module tb_jtag;
           n_raced_resets++;
         end
       end
+      if (bus_maybe_pending || runctl_maybe_pending)
+        fail("test error: a clk-side reset before a refusal window resolved");
       if (!prev_in_reset) begin
+        last_clk_reset_time = $time;
         n_clk_resets++;
         status_old_floor = status_floor;
         status_old_end   = status_history.size();
@@ -993,6 +1225,12 @@ module tb_jtag;
     end else if (model_ready) begin
       clk_cycle();
       prev_in_reset = 1'b0;
+      // an access sent is presented at the fourth or fifth clk edge after its update, so it
+      // shows on the bus by the fifth: none by the sixth, the update was refused
+      if (bus_maybe_pending && offset_of(bus_maybe_access.update_time) >= 6) begin
+        void'(access_queue.pop_back());
+        resolve_bus(1'b0, bus_maybe_access);
+      end
     end
     if (trig_in != 0) n_trig_cycles++;
     if (rst_n && model.mask != '1 && model.state == StRun) n_unmasked_run_cycles++;
@@ -1047,8 +1285,9 @@ module tb_jtag;
           else if (offset == 3 && match_without) present = 1'b0;
           else if (offset == 4 && match_with) present = 1'b1;
           else if (command_queue[0].optional && match_without) begin
-            void'(command_queue.pop_front());
-            n_cmd_dropped++;
+            pending_command_t dropped = command_queue.pop_front();
+            if (dropped.maybe) resolve_runctl(1'b0, dropped.update_index);
+            else n_cmd_dropped++;
           end else begin
             present = 1'b1;  // the pins will show the mismatch
             fail($sformatf(
@@ -1060,6 +1299,7 @@ module tb_jtag;
           if (present) begin
             pending_command_t taken = command_queue.pop_front();
             command = taken.command;
+            if (taken.maybe) resolve_runctl(1'b1, taken.update_index);
             n_commands++;
             if (command.step && command.step_count > 1 && model.state == StHalted) n_step_n++;
             if (command.step && command.step_count == 1 && model.state == StHalted) n_step_1++;
@@ -1109,6 +1349,7 @@ module tb_jtag;
     if (!bus_discard && access_outstanding_tck && !resp_known) begin
       resp_known = 1'b1;
       resp_tck_index = edges_until(tck_times, clk_times[clk_count-1]);
+      resp_departure_index = resp_tck_index;
       resp_value = bus_resp_expected;
       resp_data = bus_data_expected;
     end
@@ -1165,6 +1406,7 @@ module tb_jtag;
         want.update_time = $time;
         want.optional = 1'b1;
       end else want = access_queue.pop_front();
+      if (want.maybe) resolve_bus(1'b1, want);
       bus_access = want;
       bus_discard = want.optional;
       offset = offset_of(want.update_time);
@@ -1815,6 +2057,268 @@ module tb_jtag;
       fail("status sweep: the captures did not reach both sides of the reset");
   endtask
 
+  // ------------------------------------------------------------------ refusal windows
+  // TCK at one fixed half period, its rising edge placed `phase` ps after a rising clk edge.
+  // Each trial places one update at a chosen tck edge against the edge the window is timed from;
+  // the reference judges it (refused, accepted, or either inside the specification's range) and
+  // the trial counts what the design did, by the offset the design's edges give.
+  localparam int WindowEdges = 9;  // offsets 0 .. 8
+  localparam int WindowRows = WindowEdges + 1;  // and one row for anything else
+  int n_busy_window[WindowRows][2];  // [offset][accepted, refused]
+  int n_link_window[2][2][WindowRows][2];  // [BUS, RUNCTL][clk-side, tck-side reset][offset][..]
+  int n_window_gate[3];
+
+  function automatic int window_row(longint offset);
+    return (offset >= 0 && offset < WindowEdges) ? int'(offset) : WindowEdges;
+  endfunction
+
+  // clk held low from its next falling edge, and started again
+  task automatic stop_clk();
+    @(negedge clk);
+    clk_stop = 1'b1;
+  endtask
+
+  task automatic start_clk();
+    clk_stop = 1'b0;
+    // "Duration": LINK_UP from 16 tck periods after the last reset edge with both clocks running
+    if (link_settle_index < tck_count + 17) link_settle_index = tck_count + 17;
+    if (status_settle_index < link_settle_index + StatusSettleEdges)
+      status_settle_index = link_settle_index + StatusSettleEdges;
+  endtask
+
+  // After a trial: BUSY_STICKY read (the refusal) and cleared, an accepted access or command
+  // finished, and the core running again.
+  task automatic window_outcome(bit is_runctl, output bit refused);
+    command_t command;
+    run_idle(4);
+    n_window_gate[last_gate]++;
+    control_scan();
+    refused = last_capture[CtlBusy];
+    if (refused != last_refused)
+      fail($sformatf(
+           "BUSY_STICKY %b after an update the clk side shows %s",
+           refused,
+           last_refused ? "refused" : "accepted"
+           ));
+    if (refused) control_scan(1'b1, 1'b0, 1'b0);
+    else if (!is_runctl) bus_poll();
+    else begin
+      wait_state(StHalted);
+      command = '0;
+      command.resume = 1'b1;
+      runctl_scan(command);
+      wait_state(StRun);
+    end
+  endtask
+
+  // A read of the watch unit's ID (OKAY) started by a full BUS scan, then a second access
+  // started `target` tck edges after the edge at which BUSY falls (planned from `lead`, the
+  // edges from the first update to that fall in the previous trial at this phase). The second
+  // scan captures just before its update. While BUSY is 1 it shifts one bit, so that
+  // OP = {BUSY, ERROR} = write (to address 0, read-only: SLVERR), the update 3 edges after the
+  // capture; once DONE is 1 it shifts none, so that OP = {ERROR, DONE} = read of address 0, the
+  // update 2 edges after the capture.
+  task automatic busy_trial(int target, int unsigned phase_ps, ref int lead);
+    bit [MaxScan-1:0] bits = '0, out_bits;
+    bit busy_now, unused_tdo, refused;
+    longint first_index, update_index, first_fall;
+    // edges from the first update to the capture: 2 at the least (Select-DR, Capture-DR)
+    int capture_distance = lead + target - ((target <= 3) ? 3 : 2);
+    if (capture_distance < 2) capture_distance = 2;
+    bits[1:0] = OpRead;
+    bits[36:5] = rng.word();
+    bits[BusHeaderLength+:ADDR_W] = '0;
+    align_tck(IrBus, phase_ps);
+    drv.scan(1'b0, bits, BusLength, out_bits, '0, 1'b0, (capture_distance == 2) ? SEL_DR : RTI);
+    first_index = tck_count;
+    if (capture_distance > 2) begin
+      repeat (capture_distance - 3) drv.step(1'b0);
+      drv.step(1'b1);  // Run-Test/Idle -> Select-DR
+    end
+    drv.step(1'b0);  // Select-DR -> Capture-DR; the capture edge is next
+    busy_now = u_dut.u_dr.outstanding_reg;
+    if (busy_now) begin
+      drv.clock(1'b0, 1'b0, unused_tdo);  // capture
+      drv.clock(1'b1, 1'b0, unused_tdo);  // shift, to Exit1-DR
+    end else begin
+      drv.step(1'b1);  // capture, to Exit1-DR
+    end
+    drv.step(1'b1);  // Update-DR
+    drv.step(1'b0);  // the update edge
+    update_index = tck_count;
+    if (update_index != first_index + capture_distance + (busy_now ? 3 : 2))
+      fail("test error: the second update not at its planned edge");
+    // the first access's BUSY falls by the update edge (else the update is refused) and an
+    // accepted second access's no earlier than the fifth edge after it
+    run_idle(2);
+    first_fall = last_busy_fall;
+    if (first_fall <= first_index) fail("test error: BUSY did not fall after the first update");
+    window_outcome(1'b0, refused);
+    lead = int'(first_fall - first_index);
+    n_busy_window[window_row(update_index-first_fall)][refused]++;
+    if (debug)
+      $display(
+          "busy window: %s %0d edges after BUSY fell (%0d after the first): %s",
+          busy_now ? "write" : "read",
+          update_index - first_fall,
+          update_index - first_index,
+          refused ? "refused" : "accepted"
+      );
+  endtask
+
+  task automatic busy_window(int unsigned phases[$]);
+    bus_delay_max = 0;  // the slave takes the address at once and answers the next cycle
+    foreach (phases[index]) begin
+      int lead = 6;
+      busy_trial(WindowEdges - 1, phases[index], lead);  // measures the lead at this phase
+      for (int target = 0; target < WindowEdges; target++) busy_trial(target, phases[index], lead);
+    end
+    $display("BUS update k tck edges after BUSY fell: accepted / refused");
+    for (int row = 0; row < WindowRows; row++)
+      $display(
+          "  k %s: %0d / %0d",
+          (row < WindowEdges) ? $sformatf(
+              "%0d", row
+          ) : "other",
+          n_busy_window[row][0],
+          n_busy_window[row][1]
+      );
+    $display("judged: refuse %0d, either %0d, accept %0d; of either: accepted %0d refused %0d",
+             n_window_gate[GateRefuse], n_window_gate[GateMaybe], n_window_gate[GateAccept],
+             n_maybe_accepted[0], n_maybe_refused[0]);
+    // the range from the edge BUSY falls (refused) to 6 edges after it (accepted), every edge
+    for (int row = 0; row < WindowEdges; row++)
+      if (n_busy_window[row][0] + n_busy_window[row][1] == 0)
+        fail($sformatf("busy window: no update %0d edges after BUSY fell", row));
+  endtask
+
+  // The tck side has left the link reset since edge `reference_index`.
+  function automatic bit link_back(longint reference_index);
+    return link_left_index >= reference_index && link_out_edges > 0;
+  endfunction
+
+  // An update `target` tck edges after the tck side leaves the link reset (from `lead`, the
+  // edges from the reference edge to that one in the previous trial at this phase; -1 measures
+  // it). The DR is shifted first and the TAP waits in Pause-DR. Clk-side reset: rst_n low for
+  // two clk cycles with the link up. Tck-side reset: the TAP reset by TMS, then the IR and DR
+  // scans, all with clk stopped (so that the link waits for them: after a TAP reset the IR is
+  // IDCODE), clk started again at the reference edge.
+  task automatic link_trial(bit is_runctl, bit tck_side, int target, int unsigned phase_ps,
+                            ref int lead);
+    bit [MaxScan-1:0] bits = '0, out_bits;
+    bit [4:0] code = is_runctl ? IrRunctl : IrBus;
+    int length = is_runctl ? RunctlLength : BusLength;
+    command_t command = '0;
+    longint reference_index, planned, update_index, offset;
+    bit refused;
+    int guard;
+    command.halt = 1'b1;
+    if (is_runctl) bits = MaxScan'(runctl_update_bits(command));
+    else begin
+      bits[1:0] = OpRead;
+      bits[BusHeaderLength+:ADDR_W] = ADDR_W'(32'h004);
+    end
+    if (tck_side) begin
+      align_tck(IrBypass, phase_ps);
+      stop_clk();
+      drv.reset_by_tms();
+      plain_scan(1'b1, MaxScan'(code), IrLength, out_bits);
+      drv.scan_to_pause(bits, length, out_bits);
+      if (!probe_link_reset || !u_dut.lr_tck)
+        fail("test error: the tck side left the link reset with clk stopped");
+      start_clk();
+    end else begin
+      align_tck(code, phase_ps);
+      drv.scan_to_pause(bits, length, out_bits);
+      fork
+        reset_clk_side(2);
+      join_none
+    end
+    reference_index = tck_count;
+    if (lead < 0) begin
+      // measure: wait for the link, update well after it
+      for (guard = 0; guard < 100 && !link_back(reference_index); guard++) drv.step(1'b0);
+      planned = link_left_index + 10;
+    end else planned = reference_index + lead + target;
+    if (planned < tck_count + 3) planned = tck_count + 3;
+    drv.update_from_pause(int'(planned - tck_count - 3));
+    update_index = tck_count;
+    for (guard = 0; guard < 100 && !link_back(reference_index); guard++) run_idle(1);
+    if (guard >= 100) fail("the tck side never left the link reset");
+    offset = update_index - link_left_index;
+    lead   = int'(link_left_index - reference_index);
+    // the specification's order of the two sides leaving
+    if (!tck_side && !clk_left_first)
+      fail("after a clk-side reset the clk side did not leave the link reset before the tck side");
+    if (!clk_left_first) begin
+      longint clk_fall_edges, tck_left_edges;
+      int clk_after;
+      wait (!u_dut.lr_clk);
+      clk_fall_edges = edges_until(clk_times, lr_clk_fall_time);
+      tck_left_edges = edges_until(clk_times, tck_times[link_left_index-1]);
+      clk_after = int'(clk_fall_edges - tck_left_edges);
+      if (clk_after > 3)
+        fail($sformatf(
+             "the clk side left the link reset %0d clk edges after the tck side", clk_after));
+    end
+    window_outcome(is_runctl, refused);
+    n_link_window[is_runctl][tck_side][window_row(offset)][refused]++;
+    if (debug)
+      $display(
+          "link window: %s update %0d edges after LINK_UP (%s reset, clk left %s): %s",
+          is_runctl ? "RUNCTL" : "BUS",
+          offset,
+          tck_side ? "tck-side" : "clk-side",
+          clk_left_first ? "first" : "after",
+          refused ? "refused" : "accepted"
+      );
+    wait_link();
+  endtask
+
+  task automatic link_window(int unsigned phases[$]);
+    bus_delay_max = 0;
+    foreach (phases[index]) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        bit is_runctl = kind[0];
+        bit tck_side = kind[1];
+        int lead = -1;
+        link_trial(is_runctl, tck_side, 0, phases[index], lead);
+        for (int target = 0; target < WindowEdges; target++)
+        link_trial(is_runctl, tck_side, target, phases[index], lead);
+      end
+    end
+    $display("update k tck edges after LINK_UP rose: accepted / refused");
+    $display("  k: BUS clk-side, BUS tck-side, RUNCTL clk-side, RUNCTL tck-side reset");
+    for (int row = 0; row < WindowRows; row++)
+      $display(
+          "  %s: %0d / %0d, %0d / %0d, %0d / %0d, %0d / %0d",
+          (row < WindowEdges) ? $sformatf(
+              "%0d", row
+          ) : "other",
+          n_link_window[0][0][row][0],
+          n_link_window[0][0][row][1],
+          n_link_window[0][1][row][0],
+          n_link_window[0][1][row][1],
+          n_link_window[1][0][row][0],
+          n_link_window[1][0][row][1],
+          n_link_window[1][1][row][0],
+          n_link_window[1][1][row][1]
+      );
+    $display(
+        "judged: refuse %0d, either %0d, accept %0d; of either: BUS accepted %0d refused %0d, RUNCTL accepted %0d refused %0d",
+        n_window_gate[GateRefuse], n_window_gate[GateMaybe], n_window_gate[GateAccept],
+        n_maybe_accepted[0], n_maybe_refused[0], n_maybe_accepted[1], n_maybe_refused[1]);
+    for (int kind = 0; kind < 4; kind++)
+      for (int row = 0; row < WindowEdges; row++)
+        if (n_link_window[kind%2][kind/2][row][0] + n_link_window[kind%2][kind/2][row][1] == 0)
+          fail($sformatf(
+               "link window: no %s update %0d edges after LINK_UP (%s reset)",
+               (kind % 2 == 1) ? "RUNCTL" : "BUS",
+               row,
+               (kind / 2 == 1) ? "tck-side" : "clk-side"
+               ));
+  endtask
+
   task automatic random_ops(int count);
     command_t command;
     for (int op = 0; op < count; op++) begin
@@ -1947,6 +2451,15 @@ module tb_jtag;
     foreach (trigger_latency_hist[index]) trigger_latency_hist[index] = 0;
     foreach (n_halts[index]) n_halts[index] = 0;
     foreach (n_ir_code[index]) n_ir_code[index] = 0;
+    foreach (n_gate[source, gate]) n_gate[source][gate] = 0;
+    foreach (n_maybe_refused[source]) begin
+      n_maybe_refused[source]  = 0;
+      n_maybe_accepted[source] = 0;
+    end
+    foreach (n_window_gate[gate]) n_window_gate[gate] = 0;
+    foreach (n_busy_window[row, outcome]) n_busy_window[row][outcome] = 0;
+    foreach (n_link_window[source, side, row, outcome])
+    n_link_window[source][side][row][outcome] = 0;
     drv = new(pins, seed * 7 + 3);
     drv.set_half_range(half_min, half_max);
     drv.init_pins();
@@ -1954,6 +2467,19 @@ module tb_jtag;
     #(rng.range(0, 4 * ClkHalf));
     if (test_name == "directed") begin
       directed();
+    end else if (test_name == "busy_window" || test_name == "link_window") begin
+      int unsigned phases[$];
+      int unsigned phase;
+      for (int index = 0; $value$plusargs($sformatf("phase%0d=%%d", index), phase); index++)
+      phases.push_back(phase);
+      if (phases.size() == 0) phases.push_back(ClkHalf / 2);
+      drv.set_half_range(half_min, half_min);
+      reset_clk_side(3);
+      drv.reset_by_tms();
+      check_idcode();
+      wait_link();
+      if (test_name == "busy_window") busy_window(phases);
+      else link_window(phases);
     end else if (test_name == "bus_reset_sweep" || test_name == "status_reset_sweep") begin
       int unsigned phases[$];
       int unsigned phase;
