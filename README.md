@@ -435,7 +435,11 @@ that measured them.
   snapshot that was not sent; the handshake's source keeps its held word through its
   reset. The wrapper alone under resets of either side at every offset
   (`unit/sync_handshake/resets_*`), with a link of two or three edges: no word taken
-  twice, torn or never sent.
+  twice, torn or never sent. The refusal windows after LINK_UP rises and after BUSY falls,
+  an Update-DR at each offset 0 to 8 (`jtag/link_window_*`, `jtag/busy_window_*`). The
+  link alone (`unit/jtag_link/*`): random own resets of either side, back-to-back and
+  across each other's rounds, at random clock ratios (also TCK above clk), against the
+  specification's guarantee, LINK_UP bound and reset values.
 - Proof outside `make formal` (`make formal-sync-handshake`, SymbiYosys with two free
   clocks, WIDTH 4, each synchronizer's first flop free to settle one edge late): under the
   link's guarantee of the specification ("Clock-domain crossings"), the handshake takes no
@@ -494,11 +498,11 @@ is listed today.
 - The core model executes RV32I and RV64I only (an unknown encoding on the right path
   stops it), so CSR and M-extension writebacks are tested by directed scripts
   (`tb/*/script_unknown_wb`), not in random programs or the arming probe.
-- The JTAG testbench's reference does not model a BUS or RUNCTL update refused in the few
-  tck edges after BUSY falls or after LINK_UP rises, while a handshake still returns to
-  zero (the specification's "Handshake timing" and "Resets"); no run has met one. The
-  handshake proof's edge counts are checked in simulation by the unit test's lanes, not
-  yet also written as bound SVA.
+- A BUS start refused in the tck edges after BUSY falls (allowed by the specification's
+  "Handshake timing" while the request handshake returns to zero) is modelled by the JTAG
+  reference but never produced in simulation, where every synchronizer settles at its
+  first edge: `jtag/busy_window_*` reach every offset, not that outcome. The reference
+  times both refusal windows from the block's own link resets and BUSY register.
 - The detection misses (228 of 16,101 fired faults, `tb/detection_table`) all sit in the
   specification's blind windows: RAW is not checked from the first overrun until the pipe
   drains (the requirements ask for that pause), and an untracked completion (one in the
