@@ -679,6 +679,8 @@ apron_jtag_dr           tck         in: ``tck_rst``, ``lr_tck``, ``ir``, the DR 
                                     handshake ends (request and command sources, response and
                                     status destinations); out: ``dr_tdo``
 apron_jtag_link         both        out: ``lr_tck`` (tck side link reset), ``lr_clk``; four sync_bit
+apron_jtag_link_side    either      one side's rounds: in: ``clk``, ``own_rst``, ``echo``,
+                                    ``other_rq_seen`` (both synchronized); out: ``rq``, ``lr``
 apron_jtag_axil_master  clk         request destination, response source, ``m_axil_*``, ``lr_clk``
 apron_jtag_runctl       clk         command destination, status source, core pins, ``trig_in``
 apron_sync_bit          dst         two-flop bit synchronizer
@@ -694,9 +696,10 @@ Test-Logic-Reset, IR = IDCODE after a reset, ``tdo_en`` only in shift states, ``
 when not enabled), ``sva/apron_jtag_runctl_sva.sv`` (never both requests, each held until
 its answer, a trigger halting in the next cycle), ``sva/apron_jtag_axil_master_sva.sv``
 (valids held and payload stable until the handshake, one access at a time) and
-``sva/apron_jtag_link_sva.sv`` (each side's link reset as its four terms, every link reset a
-round with its request set at the first edge and cleared only by a new echo, and each side
-leaving its link reset only after an edge of the other side in link reset since it began).
+``sva/apron_jtag_link_side_sva.sv`` (a side's link reset as its four terms, every link reset
+a round with its request set at the first edge and cleared only by a new echo) and
+``sva/apron_jtag_link_sva.sv`` (each side leaving its link reset only after an edge of the
+other side in link reset since it began).
 
 What is checked where
 =====================

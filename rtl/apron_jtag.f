@@ -2,6 +2,7 @@
 +incdir+rtl
 rtl/apron_sync_bit.v
 rtl/apron_sync_handshake.v
+rtl/apron_jtag_link_side.v
 rtl/apron_jtag_link.v
 rtl/apron_jtag_tap.v
 rtl/apron_jtag_dr.v

@@ -1,7 +1,7 @@
-// Test-plan cover points of apron_jtag_link (doc/testplan.rst), bound to the link: on each side,
-// a round begun by the other side's request, one begun by a late echo, and a round begun with
-// its echo high that waits for a new low echo sample before it raises its request. `make
-// coverage` requires each by name.
+// Test-plan cover points of apron_jtag_link (doc/testplan.rst), bound to the link and fed each
+// side's round state from its apron_jtag_link_side: on each side, a round begun by the other
+// side's request, one begun by a late echo, and a round begun with its echo high that waits for
+// a new low echo sample before it raises its request. `make coverage` requires each by name.
 module apron_jtag_link_cover (
     input wire       tck,
     input wire       tck_rst,
@@ -48,4 +48,19 @@ module apron_jtag_link_cover (
 
 endmodule
 
-bind apron_jtag_link apron_jtag_link_cover u_jtag_link_cover (.*);
+bind apron_jtag_link apron_jtag_link_cover u_jtag_link_cover (
+    .tck          (tck),
+    .tck_rst      (tck_rst),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .low_tck_reg  (u_tck_side.low_reg),
+    .stale_tck_reg(u_tck_side.stale_reg),
+    .round_tck    (u_tck_side.round),
+    .echo_tck     (echo_tck),
+    .rq_tck_seen  (rq_tck_seen),
+    .low_clk_reg  (u_clk_side.low_reg),
+    .stale_clk_reg(u_clk_side.stale_reg),
+    .round_clk    (u_clk_side.round),
+    .echo_clk     (echo_clk),
+    .rq_clk_seen  (rq_clk_seen)
+);

@@ -29,7 +29,7 @@ link_rtl_cover: smtbmc yices
 
 [script]
 read_verilog -formal apron_sync_handshake.v
-rtl: read_verilog -formal apron_jtag_link.v
+rtl: read_verilog -formal apron_jtag_link_side.v apron_jtag_link.v
 contract: read_verilog -formal -sv apron_sync_bit_fv.sv apron_sync_handshake_fv.sv
 link_rtl: read_verilog -formal -sv -DFV_LINK -DFV_LINK_RTL apron_sync_bit_fv.sv apron_sync_handshake_fv.sv
 link_rtl_c2t: read_verilog -formal -sv -DFV_LINK -DFV_LINK_RTL -DFV_CLK_TO_TCK apron_sync_bit_fv.sv apron_sync_handshake_fv.sv
@@ -39,6 +39,7 @@ prep -top apron_sync_handshake_fv
 
 [files]
 ../../rtl/apron_sync_handshake.v
+../../rtl/apron_jtag_link_side.v
 ../../rtl/apron_jtag_link.v
 apron_sync_bit_fv.sv
 apron_sync_handshake_fv.sv
