@@ -218,16 +218,14 @@ that measured them.
   before its first nor outside its window, the Kth hit, the 16-bit count's saturation),
   the first-hit capture and the 32-bit HIT_COUNT counters at saturation. Each property
   also runs as concurrent SVA in `sva/*_props_sva.sv` in the unit and top-level tests.
-- `make coverage`: 99.8% of the lines (2,757 of 2,762) and 99.3% of the branches (1,053 of
-  1,060) of every block's RTL, no exclusions; not reached: the default arms of the watch
+- `make coverage`: 99.9% of the lines (2,734 of 2,736) and 99.4% of the branches (1,047 of
+  1,053) of every block's RTL, no exclusions; not reached: the default arms of the watch
   unit's SLOT_STATE read case and of the lockstep registers' state decode (a line and a
   branch each; the latter was reached by earlier runs from their random initial state),
-  the clk side of the JTAG link's round that waits for a low echo (three lines and a
-  branch; `make formal-sync-handshake` reaches and proves it, the simulations do not),
   and the saturation arms of the packer's drop count, the funnel's idle count and the
   AXI4 checker's completed count and latency sum (the first proved in `make formal`, the
-  others not yet). Test-plan cover points: 238 of 238; every cover property of `sva/`
-  (253) reached.
+  others not yet). Test-plan cover points: 264 of 264; every cover property of `sva/`
+  (279) reached.
 - `make mutants`: 47 of 50 mutants killed (30 monitor rows, re-pointed where the 1.1
   changes moved their lines, none redrawn since no drawn statement was removed; 10 funnel,
   10 watch); m04 and m27
@@ -244,7 +242,7 @@ that measured them.
   | funnel_default | apron_funnel | 9,340 | 127,272 | +0.814 | +6.515 | +8.419 | +10.641 |
   | watch_default | apron_watch | 9,602 | 77,064 | +6.728 | +6.728 | +7.242 | +7.242 |
   | axi_check_largest | apron_axi_check | 50,839 | 395,021 | +5.153 | +5.153 | +7.242 | +7.242 |
-  | jtag_default | apron_jtag | 2,908 | 30,567 | +10.111 | +10.111 | +11.745 | +11.745 |
+  | jtag_default | apron_jtag | 2,928 | 30,601 | +10.111 | +10.111 | +11.745 | +11.745 |
   | lockstep_default | apron_lockstep | 6,676 | 64,610 | +6.439 | +6.439 | +7.207 | +7.207 |
 
   (`make synth FLOW_CONFIGS="..."`: axi_check_largest and jtag_default on this tree;
@@ -300,8 +298,8 @@ that measured them.
   place of `primitives.v`: with the stock primitives a flop's new value reaches the next
   flop within the same edge in Verilator (seen on a three-flop chain).
 - CI time: `.ci/run` in a fresh clone of this tree with an empty HOME, restricted to two
-  cores (`taskset -c 6,7`, nproc 2; a layout ran on four other cores): 3,218 s (53.6
-  minutes), closing `836 passed, 0 failed`. Test builds link one shared build of
+  cores (`taskset -c 6,7`, nproc 2; a proof and a synthesis ran on other cores): 3,314 s
+  (55.2 minutes), closing `842 passed, 0 failed`. Test builds link one shared build of
   Verilator's run-time library and compile each model as one C++ file, lint and elab run
   one target per configuration, and the funnel's test builds are unoptimised; the
   previous tree took 74.2 minutes.
@@ -447,7 +445,7 @@ that measured them.
   counts (proven, abc pdr, 65 s); behind the link itself (`apron_jtag_link`) from free
   resets of both sides, one task per direction, the same properties and the link's own:
   its guarantee and LINK_UP within the specification's 16 tck periods at TCK up to clk/4
-  (proven, 2,104 s and 3,349 s; both tasks fail on the previous link); the covers of the
+  (proven, 950 s and 3,225 s; both tasks fail on the previous link); the covers of the
   timing corners, the reset outcomes, either side leaving first and back-to-back resets
   are reached. All five tasks passed on this tree.
 - Measured by `make test`: halt on trigger 1 clk cycle from `trig_in` to `halt_req` in
