@@ -2467,20 +2467,8 @@ module tb_jtag;
     #(rng.range(0, 4 * ClkHalf));
     if (test_name == "directed") begin
       directed();
-    end else if (test_name == "busy_window" || test_name == "link_window") begin
-      int unsigned phases[$];
-      int unsigned phase;
-      for (int index = 0; $value$plusargs($sformatf("phase%0d=%%d", index), phase); index++)
-      phases.push_back(phase);
-      if (phases.size() == 0) phases.push_back(ClkHalf / 2);
-      drv.set_half_range(half_min, half_min);
-      reset_clk_side(3);
-      drv.reset_by_tms();
-      check_idcode();
-      wait_link();
-      if (test_name == "busy_window") busy_window(phases);
-      else link_window(phases);
-    end else if (test_name == "bus_reset_sweep" || test_name == "status_reset_sweep") begin
+    end else if (test_name == "busy_window" || test_name == "link_window" ||
+                 test_name == "bus_reset_sweep" || test_name == "status_reset_sweep") begin
       int unsigned phases[$];
       int unsigned phase;
       // TCK at one half period, the phases of its rising edge after a rising clk edge
@@ -2492,8 +2480,12 @@ module tb_jtag;
       drv.reset_by_tms();
       check_idcode();
       wait_link();
-      if (test_name == "bus_reset_sweep") bus_reset_sweep(phases);
-      else status_reset_sweep(phases);
+      case (test_name)
+        "busy_window": busy_window(phases);
+        "link_window": link_window(phases);
+        "bus_reset_sweep": bus_reset_sweep(phases);
+        default: status_reset_sweep(phases);
+      endcase
     end else begin
       reset_clk_side(rng.range(2, 6));
       if (rng.chance(50)) drv.reset_by_tms();
