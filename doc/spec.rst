@@ -323,14 +323,49 @@ first program with no software. Transitions happen at the end of a cycle.
   WAIT_EMPTY other than the arming cycle), the monitor epoch and the expected PC are not
   yet set.
 * **First issue and first retire.** The first issue after arming sets the monitor epoch
-  to the *fetch epoch*: the epoch of the latest fetch captured in a cycle before the
-  issue's capture cycle (tracked in every cycle since reset, whatever the state), or,
-  when no fetch has been captured since reset, the issue's own decode epoch. The first
-  issue is judged against it like any other: with another decode epoch it is wrong-path
-  (an instruction fetched before the last redirect). A fetch in the first issue's own
-  cycle does not count, since a two-stage core may already fetch the target of that
-  issue's redirect there. The first right-path retire after arming sets the expected PC;
-  it is not itself checked for sequence.
+  from the fetch side, which at pipe_empty is on the right path, while instructions
+  fetched before the last redirect may still wait to issue. When a fetch has been
+  captured since reset in a cycle before the issue's capture cycle, the monitor epoch is
+  the epoch of the latest such fetch (tracked in every cycle since reset, whatever the
+  state) and the path is *decided*. A fetch in the first issue's own cycle does not count
+  here, since a two-stage core may already fetch the target of that issue's redirect
+  there. The first issue is judged against the monitor epoch like any other: with another
+  decode epoch it is wrong-path. The first right-path retire after arming sets the
+  expected PC; it is not itself checked for sequence.
+* **Undecided path.** When no fetch has been captured since reset (a monitor reset while
+  the core's front end waits, as in a debug halt), the path is *undecided* from the first
+  issue's cycle until the fetch side or a right-path redirect decides it. The *working
+  epoch* is the first issue's own decode epoch in its cycle, and the monitor epoch
+  register after it. In each undecided cycle, the first issue's own included, that has no
+  execute fire with a redirect and without kill (whose same-cycle fetch may be its
+  target), the first row that applies sets the epoch in force (in an undecided cycle with
+  such a redirect it is the working epoch):
+
+  ==========================================  ===================  ===============
+  evidence in the cycle                       epoch in force       path after
+  ==========================================  ===================  ===============
+  a captured fetch                            the fetch's epoch    decided
+  an issue whose decode epoch differs from    that decode epoch    undecided
+  the working epoch
+  a killed completion of an entry not marked  working epoch + 1    undecided
+  wrong-path (``comp_unmarked``)
+  none of these                               the working epoch    undecided
+  ==========================================  ===================  ===============
+
+  When the epoch in force differs from the working epoch (``path_resync``), every stored
+  entry, the one completing in the cycle and the spare slots included, becomes
+  wrong-path in that cycle; the issuing instruction is judged against the epoch in force.
+  A right-path redirect, judged against the working epoch, decides the path as well, and
+  moves the epoch to the working epoch + 1. The rows follow from the order in which a
+  correct core issues at pipe_empty: zero or more instructions of the epoch before the
+  last redirect, then instructions of the right epoch, which is that epoch + 1; only
+  wrong-path instructions are killed. While the path is undecided every stored entry not
+  marked wrong-path therefore has the working epoch, and a fetch, a younger issue of
+  another epoch or a kill marks all of them at once. On a faulty core the table can
+  misjudge: a right-path instruction killed while the path is undecided raises no PCSEQ
+  and moves the epoch to the wrong side until the next fetch, and a wrong-path
+  instruction completed without kill before any fetch or younger issue is taken as
+  right-path.
 * **Disable.** CTRL.ENABLE = 0 moves any state to OFF at the end of the cycle. A cycle in
   which the state is ARMED (or FROZEN) is tracing-active (or checking-active) even if
   ENABLE has just been cleared. If the state was ARMED the session ends: the first cycle
@@ -459,7 +494,9 @@ the gap and the fallback at zero.
   older than it redirects while it is in flight. A right-path redirect in a cycle marks
   every remaining stored entry, spare slots included, and an instruction issuing in the
   same cycle that is not itself the redirecting one, as wrong-path. The positional rule
-  keeps the judgement exact when EPOCH_W aliases.
+  keeps the judgement exact when EPOCH_W aliases. While the path is undecided after a
+  reset, ``path_resync`` marks every stored entry wrong-path in the same way, the one
+  completing in that cycle included (see Arming).
 * **Right-path redirect** (``rp_redirect``): an execute fire with redirect and without kill
   whose completing instruction is a stored right-path entry or an untracked instruction.
   A redirect from a wrong-path entry without kill is not followed (see PC sequence).
@@ -932,9 +969,11 @@ default 2; the slot vectors are SB_SIZE + SB_SPARE entries wide). Inputs:
 ``check_active`` (checking-active), the
 capture-stage decode pins (``cap_decode_fire/_pc/_instr/_epoch``) and the issue decoder's
 outputs (``dec_known``, ``dec_kind``, ``dec_rs1/_used``, ``dec_rs2/_used``,
-``dec_rd/_used``, ``dec_offset``), ``cap_exec_fire/_kill/_redirect``, ``mon_epoch`` and
-``mon_epoch_valid`` (the monitor epoch in force in this cycle, see ``apron_epoch_check``).
-Outputs, all for the current capture cycle:
+``dec_rd/_used``, ``dec_offset``), ``cap_exec_fire/_kill/_redirect``, ``mon_epoch`` (the
+monitor epoch in force in this cycle, see ``apron_epoch_check``) and ``path_resync``
+(every stored entry becomes wrong-path in this cycle: ``comp_wrong`` and ``old_wrong`` of
+a stored entry are its bit OR ``path_resync``, and the stored bits are set at the end of
+the cycle, as for a right-path redirect). Outputs, all for the current capture cycle:
 
 ========================  ===========================================================
 signal                    meaning
@@ -946,6 +985,9 @@ signal                    meaning
 ``comp_kind``             its decoded kind
 ``comp_dst/_dst_valid``   its destination
 ``comp_wrong``            its wrong-path bit (0 when untracked)
+``comp_unmarked``         the completion is of a stored entry whose stored wrong-path
+                          bit is 0, or of the same-cycle insert; from registers and
+                          the fire and issue pins only, not from ``mon_epoch``
 ``comp_right``            new in 1.1: a tracked right-path completion, ``comp_valid``
                           and ``comp_tracked`` and not ``comp_wrong`` (kill not
                           considered); the one such decision of the design
@@ -974,22 +1016,35 @@ Internal state of the scoreboard named for bound checkers and proofs (not ports)
 gap), ``gap_count_reg``, ``fallback_reg``, ``raw_paused_reg``, ``inflight_reg``.
 
 ``apron_epoch_check`` (EPOCH_W): inputs ``check_active``, ``cap_decode_fire``,
-``cap_decode_epoch``, ``rp_redirect``, ``cap_exec_fire``, ``comp_tracked``, ``comp_wrong``,
-``reg_write`` (from ``apron_retire``), ``cap_dmem_valid``, ``cap_dmem_write``,
-``old_valid``, ``old_wrong``, ``cap_fetch_valid``, ``cap_fetch_epoch``. It holds the
-monitor epoch register and its valid bit (cleared in cycles that are not
-checking-active, set by the first active issue, advanced by ``rp_redirect``, FROZEN
-included; when the first issue also redirects, the epoch becomes the adopted one plus
-1), and the fetch epoch register with its valid bit (``fetch_epoch_reg``,
-``fetch_seen_reg``: the epoch of the latest captured fetch, loaded in every cycle with
-``cap_fetch_valid``, cleared only by reset). ``mon_epoch_valid`` is the valid register;
-``mon_epoch`` is the epoch in force in this cycle: the register, except in a first-issue
-cycle (checking-active, an issue, the valid register 0), where it is the adopted epoch:
-the fetch epoch register when a fetch has been seen, else the issuing instruction's
-decode epoch (so a first issue from the fetch side's epoch compares equal, and a
-redirect window opened by it expects that epoch + 1).
-Flags ``stale_reg_flag`` (active, ``reg_write``, fire, ``comp_tracked`` and
-``comp_wrong``) and ``stale_mem_flag``.
+``cap_decode_epoch``, ``rp_redirect``, ``cap_exec_fire``, ``cap_exec_kill``,
+``cap_exec_redirect``, ``comp_tracked``, ``comp_wrong``, ``comp_unmarked``, ``reg_write``
+(from ``apron_retire``), ``cap_dmem_valid``, ``cap_dmem_write``, ``old_valid``,
+``old_wrong``, ``cap_fetch_valid``, ``cap_fetch_epoch``. It holds the fetch epoch register
+with its valid bit (``fetch_epoch_reg``, ``fetch_seen_reg``: the epoch of the latest
+captured fetch, loaded in every cycle with ``cap_fetch_valid``, cleared only by reset), the
+monitor epoch register with its valid bit, and ``undecided_reg`` (the path is undecided,
+see Arming); the monitor epoch's valid bit and ``undecided_reg`` are cleared by reset and
+in cycles that are not checking-active. A *first-issue cycle* is checking-active with an issue and
+the valid register 0; an *undecided cycle* is a first-issue cycle with ``fetch_seen_reg``
+0, or a checking-active cycle with ``undecided_reg`` 1. Outputs:
+
+====================  ==================================================================
+signal                meaning
+====================  ==================================================================
+``mon_epoch``         the epoch in force in this cycle: in a first-issue cycle with
+                      ``fetch_seen_reg`` 1, ``fetch_epoch_reg``; in an undecided cycle,
+                      the table of Arming; else the register. A redirect window opened in
+                      the cycle expects it + 1
+``mon_epoch_valid``   *reg*: the valid register
+``path_resync``       an undecided cycle whose epoch in force differs from its working
+                      epoch
+``stale_reg_flag``    active, ``reg_write``, fire, ``comp_tracked`` and ``comp_wrong``
+``stale_mem_flag``    active, a memory write request, ``old_valid`` and ``old_wrong``
+====================  ==================================================================
+
+At the end of a checking-active cycle the register takes the epoch in force, + 1 if
+``rp_redirect``; the valid register is set by an issue; ``undecided_reg`` is 1 after an
+undecided cycle that neither has a fetch counted by the table nor ``rp_redirect``.
 
 ``apron_redirect_check`` (XLEN, EPOCH_W, REDIRECT_LAT): the window and the expected PC.
 Inputs ``check_active``, ``cap_fetch_valid/_pc/_epoch``, ``mon_epoch``, ``rp_redirect``,

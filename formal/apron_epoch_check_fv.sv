@@ -1,8 +1,7 @@
-// Formal harness of apron_epoch_check's arming (block specification, "Arming", "Unit
-// interfaces"): free inputs with reset in operation, a shadow of the fetch side and of the
-// monitor epoch, and immediate assertions for sby: the first active issue is judged against and
-// adopts the latest fetch epoch of an earlier cycle, else its own decode epoch; fetch_seen_reg is
-// 0 from reset until a captured fetch (the concurrent twins: sva/apron_epoch_check_sva.sv).
+// Formal harness of apron_epoch_check (block specification, "Arming", "Unit interfaces"): free
+// inputs with reset in operation, a shadow of the fetch side, the monitor epoch register, its
+// valid bit and the undecided path, and immediate assertions for sby that the epoch in force,
+// path_resync and every register are exact (the concurrent twins: the unit's bound checker).
 `include "apron_defs.vh"
 
 module apron_epoch_check_fv #(
@@ -15,8 +14,11 @@ module apron_epoch_check_fv #(
     input wire [EPOCH_W-1:0] cap_decode_epoch,
     input wire               rp_redirect,
     input wire               cap_exec_fire,
+    input wire               cap_exec_kill,
+    input wire               cap_exec_redirect,
     input wire               comp_tracked,
     input wire               comp_wrong,
+    input wire               comp_unmarked,
     input wire               reg_write,
     input wire               cap_dmem_valid,
     input wire               cap_dmem_write,
@@ -30,32 +32,37 @@ module apron_epoch_check_fv #(
 
   wire [EPOCH_W-1:0] mon_epoch;
   wire               mon_epoch_valid;
+  wire               path_resync;
   wire               stale_reg_flag;
   wire               stale_mem_flag;
 
   apron_epoch_check #(
       .EPOCH_W(EPOCH_W)
   ) u_epoch_check (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .check_active    (check_active),
-      .cap_decode_fire (cap_decode_fire),
-      .cap_decode_epoch(cap_decode_epoch),
-      .rp_redirect     (rp_redirect),
-      .cap_exec_fire   (cap_exec_fire),
-      .comp_tracked    (comp_tracked),
-      .comp_wrong      (comp_wrong),
-      .reg_write       (reg_write),
-      .cap_dmem_valid  (cap_dmem_valid),
-      .cap_dmem_write  (cap_dmem_write),
-      .old_valid       (old_valid),
-      .old_wrong       (old_wrong),
-      .cap_fetch_valid (cap_fetch_valid),
-      .cap_fetch_epoch (cap_fetch_epoch),
-      .mon_epoch       (mon_epoch),
-      .mon_epoch_valid (mon_epoch_valid),
-      .stale_reg_flag  (stale_reg_flag),
-      .stale_mem_flag  (stale_mem_flag)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .check_active     (check_active),
+      .cap_decode_fire  (cap_decode_fire),
+      .cap_decode_epoch (cap_decode_epoch),
+      .rp_redirect      (rp_redirect),
+      .cap_exec_fire    (cap_exec_fire),
+      .cap_exec_kill    (cap_exec_kill),
+      .cap_exec_redirect(cap_exec_redirect),
+      .comp_tracked     (comp_tracked),
+      .comp_wrong       (comp_wrong),
+      .comp_unmarked    (comp_unmarked),
+      .reg_write        (reg_write),
+      .cap_dmem_valid   (cap_dmem_valid),
+      .cap_dmem_write   (cap_dmem_write),
+      .old_valid        (old_valid),
+      .old_wrong        (old_wrong),
+      .cap_fetch_valid  (cap_fetch_valid),
+      .cap_fetch_epoch  (cap_fetch_epoch),
+      .mon_epoch        (mon_epoch),
+      .mon_epoch_valid  (mon_epoch_valid),
+      .path_resync      (path_resync),
+      .stale_reg_flag   (stale_reg_flag),
+      .stale_mem_flag   (stale_mem_flag)
   );
 
   // ------------------------------------------------------------------ environment
@@ -67,18 +74,40 @@ module apron_epoch_check_fv #(
 
   // ------------------------------------------------------------------ shadow model
   // The fetch side: the epoch of the latest captured fetch since reset, in any state. The
-  // monitor epoch: cleared when not checking-active, set by the first active issue to the
-  // adopted epoch (+ 1 if it redirects), advanced by a right-path redirect.
-  reg                f_fetch_seen;
-  reg  [EPOCH_W-1:0] f_fetch_epoch;
-  reg                f_valid;
-  reg  [EPOCH_W-1:0] f_epoch;
+  // monitor epoch register: the epoch in force (+ 1 on rp_redirect) at the end of every
+  // checking-active cycle; after reset or an inactive cycle its value is not specified
+  // (f_epoch_known 0). The valid register and the undecided path: cleared by reset and by
+  // inactive cycles, set by an issue and by an undecided cycle left undecided.
+  reg f_fetch_seen;
+  reg [EPOCH_W-1:0] f_fetch_epoch;
+  reg f_valid;
+  reg f_undecided;
+  reg [EPOCH_W-1:0] f_epoch;
+  reg f_epoch_known;
   // For the covers only: a fetch was captured before the last reset.
-  reg                f_fetch_before_reset;
+  reg f_fetch_before_reset;
 
-  wire               f_first_issue = check_active && cap_decode_fire && !f_valid;
+  wire f_first_issue = check_active && cap_decode_fire && !f_valid;
   // A fetch in the first issue's own cycle is not yet in the shadow, so it does not count.
-  wire [EPOCH_W-1:0] f_adopted = f_fetch_seen ? f_fetch_epoch : cap_decode_epoch;
+  wire f_first_decided = f_first_issue && f_fetch_seen;
+  wire f_undecided_cycle = (f_first_issue && !f_fetch_seen) || (check_active && f_undecided);
+  // Where the shadow does not know the register, the unit's own value is taken.
+  wire [EPOCH_W-1:0] f_register = f_epoch_known ? f_epoch : u_epoch_check.epoch_reg;
+  wire [EPOCH_W-1:0] f_working = f_first_issue ? cap_decode_epoch : f_register;
+  // The table is not applied in a cycle whose execute fire redirects without kill: a fetch
+  // in it may be that redirect's target.
+  wire f_redirect_claim = cap_exec_fire && cap_exec_redirect && !cap_exec_kill;
+  wire f_row_fetch = cap_fetch_valid;
+  wire f_row_issue = cap_decode_fire && cap_decode_epoch != f_working;
+  wire f_row_kill = cap_exec_fire && cap_exec_kill && comp_unmarked;
+  wire [EPOCH_W-1:0] f_table =
+      f_redirect_claim ? f_working :
+      f_row_fetch ? cap_fetch_epoch :
+      f_row_issue ? cap_decode_epoch :
+      f_row_kill ? f_working + EpochOne : f_working;
+  wire [EPOCH_W-1:0] f_in_force =
+      f_first_decided ? f_fetch_epoch : f_undecided_cycle ? f_table : f_register;
+  wire f_resync = f_undecided_cycle && f_table != f_working;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -87,13 +116,14 @@ module apron_epoch_check_fv #(
       f_fetch_seen  <= 1'b1;
       f_fetch_epoch <= cap_fetch_epoch;
     end
+    f_epoch_known <= rst_n && check_active;
+    if (rst_n && check_active) f_epoch <= f_in_force + (rp_redirect ? EpochOne : {EPOCH_W{1'b0}});
     if (!rst_n || !check_active) begin
-      f_valid <= 1'b0;
-    end else if (f_first_issue) begin
-      f_valid <= 1'b1;
-      f_epoch <= rp_redirect ? (f_adopted + EpochOne) : f_adopted;
-    end else if (f_valid && rp_redirect) begin
-      f_epoch <= f_epoch + EpochOne;
+      f_valid     <= 1'b0;
+      f_undecided <= 1'b0;
+    end else begin
+      if (cap_decode_fire) f_valid <= 1'b1;
+      f_undecided <= f_undecided_cycle && !(f_row_fetch && !f_redirect_claim) && !rp_redirect;
     end
     if (!rst_n) f_fetch_before_reset <= f_fetch_before_reset || f_fetch_seen;
   end
@@ -103,15 +133,24 @@ module apron_epoch_check_fv #(
   // ------------------------------------------------------------------ properties
   always @(*) begin
     if (f_past_valid && rst_n) begin
-      // The arming rule, through the ports: at the first checking-active issue the epoch in
-      // force is the latest earlier fetch's, else the issue's decode epoch.
-      if (check_active && cap_decode_fire && !mon_epoch_valid) begin
-        a_first_issue_epoch : assert (mon_epoch == f_adopted);
+      // The epoch in force: at a decided first issue the latest earlier fetch's; in an
+      // undecided cycle the table's; else the register.
+      if (f_first_decided) begin
+        a_in_force_first_issue : assert (mon_epoch == f_fetch_epoch);
+      end
+      if (f_undecided_cycle) begin
+        a_in_force_undecided : assert (mon_epoch == f_table);
+      end
+      if (!f_first_decided && !f_undecided_cycle) begin
+        a_in_force_register : assert (mon_epoch == u_epoch_check.epoch_reg);
+      end
+      a_resync_exact : assert (path_resync == f_resync);
+      // The registers at the start of the cycle.
+      if (f_epoch_known) begin
+        a_register_exact : assert (u_epoch_check.epoch_reg == f_epoch);
       end
       a_valid_exact : assert (mon_epoch_valid == f_valid);
-      if (f_valid) begin
-        a_epoch_exact : assert (mon_epoch == f_epoch);
-      end
+      a_undecided_exact : assert (u_epoch_check.undecided_reg == f_undecided);
       // The fetch epoch register: 0 from reset until a captured fetch, then the latest one.
       if (!f_fetch_seen) begin
         a_fetch_unseen : assert (!u_epoch_check.fetch_seen_reg);
@@ -119,14 +158,36 @@ module apron_epoch_check_fv #(
         a_fetch_seen :
         assert (u_epoch_check.fetch_seen_reg && u_epoch_check.fetch_epoch_reg == f_fetch_epoch);
       end
-      // An old-epoch first issue next to a newer fetch, a same-cycle fetch of another epoch, a
-      // decode-epoch adoption after a reset that forgot a fetch, a redirecting first issue.
-      c_first_issue_wrong_path :
-      cover (f_first_issue && f_fetch_seen && cap_decode_epoch != f_adopted);
+      a_stale_reg_exact :
+      assert (stale_reg_flag == (check_active && reg_write && cap_exec_fire && comp_tracked &&
+                                 comp_wrong));
+      a_stale_mem_exact :
+      assert (stale_mem_flag == (check_active && cap_dmem_valid && cap_dmem_write && old_valid &&
+                                 old_wrong));
+
+      // Decided first issues: an old-epoch one, one beside a same-cycle fetch of another epoch,
+      // one that redirects; an undecided one after a reset that forgot a fetch.
+      c_first_issue_wrong_path : cover (f_first_decided && cap_decode_epoch != f_fetch_epoch);
       c_first_issue_same_cycle_fetch :
-      cover (f_first_issue && f_fetch_seen && cap_fetch_valid && cap_fetch_epoch != f_adopted);
+      cover (f_first_decided && cap_fetch_valid && cap_fetch_epoch != f_fetch_epoch);
+      c_first_issue_redirect : cover (f_first_decided && rp_redirect);
       c_first_issue_reset_forgot : cover (f_first_issue && !f_fetch_seen && f_fetch_before_reset);
-      c_first_issue_redirect : cover (f_first_issue && f_fetch_seen && rp_redirect);
+      // Each row of the table: the fetch decides in the first issue's own cycle and later; an
+      // issue of another epoch; a kill; a right-path redirect decides, its fetch excluded.
+      c_fetch_decides_first_issue :
+      cover (f_first_issue && !f_fetch_seen && !f_redirect_claim && f_row_fetch &&
+             cap_fetch_epoch != cap_decode_epoch);
+      c_fetch_decides_later :
+      cover (check_active && f_undecided && !f_redirect_claim && f_row_fetch &&
+             cap_fetch_epoch != f_working);
+      c_issue_other_epoch :
+      cover (check_active && f_undecided && !f_redirect_claim && !f_row_fetch && f_row_issue);
+      c_kill_unmarked :
+      cover (f_undecided_cycle && !f_redirect_claim && !f_row_fetch && !f_row_issue && f_row_kill);
+      c_redirect_decides :
+      cover (check_active && f_undecided && f_redirect_claim && rp_redirect && f_row_fetch &&
+             cap_fetch_epoch != f_working);
+      c_resync_with_completion : cover (path_resync && cap_exec_fire && comp_tracked);
     end
   end
 

@@ -1,13 +1,8 @@
-// Formal harness of apron_scoreboard's slot accounting: free inputs, a shadow model of the
-// in-flight count, the spare slots, the RAW pause, the gap with its position, the fallback and
-// the stored entries written from doc/spec.rst ("The shadow scoreboard", "Unit interfaces"), and
-// the properties as immediate assertions for sby (sva/apron_scoreboard_props_sva.sv is their
-// concurrent twin): the gap count plus the stored entries is the in-flight count outside the
-// fallback, and completions follow the in-order stream.
-// The properties observe the scoreboard's ports only; lemmas tie the shadow model to the state
-// the specification names for proofs (gap_count_reg, fallback_reg, slot_valid_reg,
-// slot_ahead_reg), which read_slang reads by hierarchical reference. They are proved with the
-// rest, so they assume nothing, and they let abc pdr close the proof quickly.
+// Formal harness of apron_scoreboard's slot accounting and wrong-path marking: free inputs
+// (path_resync included), a shadow model written from the specification ("The shadow
+// scoreboard", "Arming", "Unit interfaces") and immediate assertions for sby, each also written
+// as concurrent SVA in the scoreboard's bound checkers. Lemmas tie the model to the state the
+// specification names for proofs (read by hierarchical reference), so that induction closes.
 `include "apron_defs.vh"
 
 module apron_scoreboard_fv #(
@@ -34,7 +29,8 @@ module apron_scoreboard_fv #(
     input wire                     cap_exec_fire,
     input wire                     cap_exec_kill,
     input wire                     cap_exec_redirect,
-    input wire [              0:0] mon_epoch
+    input wire [              0:0] mon_epoch,
+    input wire                     path_resync
 );
 
   // Data widths play no part in slot accounting: the smallest legal ones keep the model small.
@@ -58,6 +54,7 @@ module apron_scoreboard_fv #(
   wire [              4:0] comp_dst;
   wire                     comp_dst_valid;
   wire                     comp_wrong;
+  wire                     comp_unmarked;
   wire                     comp_right;
   wire [         XLEN-1:0] comp_static_target;
   wire                     comp_offset_is_4;
@@ -100,6 +97,7 @@ module apron_scoreboard_fv #(
       .cap_exec_kill    (cap_exec_kill),
       .cap_exec_redirect(cap_exec_redirect),
       .mon_epoch        (mon_epoch),
+      .path_resync      (path_resync),
       .comp_valid       (comp_valid),
       .comp_tracked     (comp_tracked),
       .comp_pc          (comp_pc),
@@ -108,6 +106,7 @@ module apron_scoreboard_fv #(
       .comp_dst         (comp_dst),
       .comp_dst_valid   (comp_dst_valid),
       .comp_wrong       (comp_wrong),
+      .comp_unmarked    (comp_unmarked),
       .comp_right       (comp_right),
       .comp_static_target(comp_static_target),
       .comp_offset_is_4 (comp_offset_is_4),
@@ -142,6 +141,9 @@ module apron_scoreboard_fv #(
   reg  [      4:0] f_ahead;
   reg              f_fallback;
   reg  [      4:0] f_stored;
+  // The oldest stored entries known to be wrong-path since a path_resync cycle: a resync marks
+  // every entry that stays stored (not the cycle's issue), and entries leave from the oldest.
+  reg  [      4:0] f_marked;
 
   wire             f_issue = check_active && cap_decode_fire;
   wire             f_fire = check_active && cap_exec_fire;
@@ -189,6 +191,7 @@ module apron_scoreboard_fv #(
       f_ahead    <= 5'd0;
       f_fallback <= 1'b0;
       f_stored   <= 5'd0;
+      f_marked   <= 5'd0;
     end else begin
       f_inflight <= f_inflight_next;
       f_paused   <= (f_paused || f_overrun) && f_inflight_next != CntZero;
@@ -198,8 +201,15 @@ module apron_scoreboard_fv #(
       f_fallback <= (f_fallback || f_fallback_start) && f_inflight_next != CntZero;
       // The scoreboard's own comp_tracked removes an entry: a wrong one shows as a bound breach.
       f_stored   <= f_stored + {4'd0, f_store} - {4'd0, comp_tracked};
+      f_marked   <= path_resync ? f_stored_after :
+          (f_comp_stored && f_marked != 5'd0) ? f_marked - 5'd1 : f_marked;
     end
   end
+
+  // The completing or oldest entry is a stored one (not the same-cycle insert, not the gap's).
+  wire f_old_stored = check_active && old_valid && f_inflight != CntZero;
+  wire f_comp_insert = f_tracked && !f_comp_stored;
+  wire f_head_wrong = u_scoreboard.slot_wrong_reg[0];
 
   // ------------------------------------------------------------------ properties
   // Registered outputs hold from the first cycle after the initial reset on.
@@ -247,12 +257,17 @@ module apron_scoreboard_fv #(
   // are the oldest).
   wire [SLOTS:0] f_valid_mask = ({{SLOTS{1'b0}}, 1'b1} << f_stored) - 1'b1;
   wire [SLOTS:0] f_ahead_mask = ({{SLOTS{1'b0}}, 1'b1} << f_ahead) - 1'b1;
+  wire [SLOTS:0] f_marked_mask = ({{SLOTS{1'b0}}, 1'b1} << f_marked) - 1'b1;
   always @(posedge clk) begin
     if (f_past_valid) begin
       a_lemma_gap : assert (u_scoreboard.gap_count_reg == f_gap);
       a_lemma_fallback : assert (u_scoreboard.fallback_reg == f_fallback);
       a_lemma_stored : assert (u_scoreboard.slot_valid_reg == f_valid_mask[SLOTS-1:0]);
       a_lemma_ahead : assert (u_scoreboard.slot_ahead_reg == f_ahead_mask[SLOTS-1:0]);
+      // After a path_resync cycle every entry that remains stored is wrong-path.
+      a_lemma_marked :
+      assert (f_marked <= f_stored &&
+              (u_scoreboard.slot_wrong_reg & f_marked_mask[SLOTS-1:0]) == f_marked_mask[SLOTS-1:0]);
     end
   end
 
@@ -277,12 +292,33 @@ module apron_scoreboard_fv #(
       assert (rp_redirect == (comp_valid && cap_exec_redirect && !cap_exec_kill && !comp_wrong));
       a_raw_needs_issue : assert (!raw_flag || f_issue);
       a_raw_paused : assert (!raw_flag || !raw_paused);
+      // path_resync: comp_wrong and old_wrong of a stored entry are its bit OR path_resync;
+      // the issuing instruction, completing in its own cycle, is judged against the epoch in
+      // force; entries marked by an earlier resync stay wrong-path.
+      a_resync_comp_wrong : assert (!(f_comp_stored && path_resync) || comp_wrong);
+      a_resync_old_wrong : assert (!(f_old_stored && path_resync) || old_wrong);
+      a_comp_wrong_stored :
+      assert (!f_comp_stored || comp_wrong == (f_head_wrong || path_resync));
+      a_old_wrong_stored : assert (!f_old_stored || old_wrong == (f_head_wrong || path_resync));
+      a_insert_judged_in_force :
+      assert (!f_comp_insert || comp_wrong == (cap_decode_epoch != mon_epoch));
+      a_marked_comp_wrong : assert (!(f_comp_stored && f_marked != 5'd0) || comp_wrong);
+      a_marked_old_wrong : assert (!(f_old_stored && f_marked != 5'd0) || old_wrong);
+      // comp_unmarked: a stored entry completing with its stored bit 0, or the same-cycle
+      // insert completing; mon_epoch and path_resync are free and play no part.
+      a_unmarked_exact :
+      assert (comp_unmarked == ((f_comp_stored && !f_head_wrong) || f_comp_insert));
+      a_unmarked_insert : assert (!f_comp_insert || comp_unmarked);
+      a_unmarked_needs_tracked : assert (!comp_unmarked || comp_tracked);
+      a_unmarked_seen_unresynced :
+      assert (!(f_comp_stored && !path_resync) || comp_unmarked == !comp_wrong);
+      a_unmarked_not_marked : assert (!(f_comp_stored && f_marked != 5'd0) || !comp_unmarked);
       if (check_active) begin
         a_old_valid_exact : assert (old_valid == f_old_valid);
       end else begin
         a_no_flag_inactive :
         assert (!comp_valid && !comp_tracked && !comp_right && !rp_redirect && !raw_flag &&
-                !overrun_flag && !underrun_flag);
+                !overrun_flag && !underrun_flag && !comp_unmarked);
       end
     end
   end
@@ -306,6 +342,11 @@ module apron_scoreboard_fv #(
       c_fallback_completion : cover (comp_valid && !comp_tracked && f_gap == CntZero);
       c_raw : cover (raw_flag);
       c_rp_redirect_untracked : cover (rp_redirect && !comp_tracked);
+      // A resync marks an unmarked stored head as it completes, and entries that stay stored.
+      c_resync_marks_completion : cover (path_resync && f_comp_stored && !f_head_wrong);
+      c_resync_marks_remaining : cover (path_resync && f_stored_after > 5'd1);
+      c_marked_completion : cover (f_comp_stored && f_marked != 5'd0 && !path_resync);
+      c_unmarked_insert_killed : cover (comp_unmarked && f_comp_insert && cap_exec_kill);
     end
     if (f_past_valid && $past(raw_paused)) begin
       c_pause_ends : cover (!raw_paused && $past(rst_n) && $past(check_active));

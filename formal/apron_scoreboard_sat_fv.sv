@@ -1,7 +1,7 @@
-// Formal harness of apron_scoreboard's in-flight count at saturation (doc/spec.rst, "The shadow
-// scoreboard"): from any state, the 8-bit count adds an issue and removes a completion, an issue
-// and a completion in one cycle leave it unchanged, an underrun removes nothing, it holds at 255
-// and never wraps, and it is zero after every inactive cycle.
+// Formal harness of apron_scoreboard's in-flight count at saturation (the specification, "The
+// shadow scoreboard"): from any state, the 8-bit count adds an issue and removes a completion,
+// an issue and a completion in one cycle leave it unchanged, an underrun removes nothing, it
+// holds at 255 and never wraps, and it is zero after every inactive cycle.
 `include "apron_defs.vh"
 
 module apron_scoreboard_sat_fv #(
@@ -27,7 +27,8 @@ module apron_scoreboard_sat_fv #(
     input wire                     cap_exec_fire,
     input wire                     cap_exec_kill,
     input wire                     cap_exec_redirect,
-    input wire [              0:0] mon_epoch
+    input wire [              0:0] mon_epoch,
+    input wire                     path_resync
 );
 
   // The count counts stored and untracked instructions alike, so data widths play no part.
@@ -45,6 +46,8 @@ module apron_scoreboard_sat_fv #(
   wire [              4:0] comp_dst;
   wire                     comp_dst_valid;
   wire                     comp_wrong;
+  wire                     comp_unmarked;
+  wire                     comp_right;
   wire [         XLEN-1:0] comp_static_target;
   wire                     comp_offset_is_4;
   wire                     old_valid;
@@ -55,6 +58,7 @@ module apron_scoreboard_sat_fv #(
   wire                     raw_flag;
   wire                     overrun_flag;
   wire                     underrun_flag;
+  wire                     raw_paused;
   wire                     untracked_mode;
   wire [        CNT_W-1:0] inflight_count;
 
@@ -85,6 +89,7 @@ module apron_scoreboard_sat_fv #(
       .cap_exec_kill     (cap_exec_kill),
       .cap_exec_redirect (cap_exec_redirect),
       .mon_epoch         (mon_epoch),
+      .path_resync       (path_resync),
       .comp_valid        (comp_valid),
       .comp_tracked      (comp_tracked),
       .comp_pc           (comp_pc),
@@ -93,6 +98,8 @@ module apron_scoreboard_sat_fv #(
       .comp_dst          (comp_dst),
       .comp_dst_valid    (comp_dst_valid),
       .comp_wrong        (comp_wrong),
+      .comp_unmarked     (comp_unmarked),
+      .comp_right        (comp_right),
       .comp_static_target(comp_static_target),
       .comp_offset_is_4  (comp_offset_is_4),
       .old_valid         (old_valid),
@@ -103,6 +110,7 @@ module apron_scoreboard_sat_fv #(
       .raw_flag          (raw_flag),
       .overrun_flag      (overrun_flag),
       .underrun_flag     (underrun_flag),
+      .raw_paused        (raw_paused),
       .untracked_mode    (untracked_mode),
       .inflight_count    (inflight_count)
   );

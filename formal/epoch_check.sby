@@ -1,9 +1,8 @@
-# Unbounded proofs (abc pdr) of apron_epoch_check's arming: the first checking-active issue is
-# judged against and adopts the epoch of the latest fetch captured in an earlier cycle since
-# reset, else its own decode epoch (+ 1 if it redirects); fetch_seen_reg is 0 from reset until a
-# captured fetch, and the monitor epoch follows its rule. EPOCH_W 1 and 4, the ends of its range,
-# plus a cover task. read_slang reads the harness's references to the fetch epoch register,
-# which the specification names. Paths are relative to formal/, where formal.mk runs sby.
+# Unbounded proofs (abc pdr) of apron_epoch_check: the epoch in force in first-issue, undecided
+# and other cycles, path_resync, the monitor epoch register, its valid bit, undecided_reg and the
+# fetch epoch register, each exact, at EPOCH_W 1 and 4 (the ends of its range), plus a cover task
+# of each row of the undecided path's table. read_slang reads the harness's references to the
+# unit's registers. Paths are relative to formal/, where formal.mk runs sby.
 [tasks]
 epoch1 prove
 epoch4 prove

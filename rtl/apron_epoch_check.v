@@ -1,5 +1,7 @@
-// apron-trace epoch check: the monitor's own execute epoch, and the stale register and
-// memory writes of wrong-path entries (block specification, "Violation classes").
+// apron-trace epoch check: the monitor's own execute epoch, set at a session's first issue from
+// the fetch side or, after a reset with no fetch captured, resolved on the undecided path from
+// fetch, issue and kill evidence (path_resync); and the stale register and memory writes of
+// wrong-path entries (block specification, "Arming" and "Violation classes").
 `include "apron_defs.vh"
 
 module apron_epoch_check #(
@@ -12,8 +14,11 @@ module apron_epoch_check #(
     input  wire [EPOCH_W-1:0] cap_decode_epoch,
     input  wire               rp_redirect,
     input  wire               cap_exec_fire,
+    input  wire               cap_exec_kill,
+    input  wire               cap_exec_redirect,
     input  wire               comp_tracked,
     input  wire               comp_wrong,
+    input  wire               comp_unmarked,
     input  wire               reg_write,
     input  wire               cap_dmem_valid,
     input  wire               cap_dmem_write,
@@ -23,6 +28,7 @@ module apron_epoch_check #(
     input  wire [EPOCH_W-1:0] cap_fetch_epoch,
     output wire [EPOCH_W-1:0] mon_epoch,
     output wire               mon_epoch_valid,
+    output wire               path_resync,
     output wire               stale_reg_flag,
     output wire               stale_mem_flag
 );
@@ -34,12 +40,20 @@ module apron_epoch_check #(
   reg  [EPOCH_W-1:0] epoch_next;
   reg                epoch_valid_reg;
   reg                epoch_valid_next;
-  reg  [EPOCH_W-1:0] epoch_base;
+  reg                undecided_reg;
+  reg                undecided_next;
+  reg  [EPOCH_W-1:0] epoch_in_force;
   reg  [EPOCH_W-1:0] fetch_epoch_reg;
   reg                fetch_seen_reg;
 
   wire               first_issue;
-  wire [EPOCH_W-1:0] first_epoch;
+  wire               undecided;
+  wire [EPOCH_W-1:0] working_epoch;
+  wire               redirect_claim;
+  wire               table_applies;
+  wire               fetch_decides;
+  wire               issue_differs;
+  wire               unmarked_kill;
 
   // At pipe_empty no redirect is pending, so the fetch side is on the right path, while
   // instructions fetched before the last redirect may still wait to issue. The latest
@@ -54,18 +68,55 @@ module apron_epoch_check #(
     end
   end
 
-  // The first issue of a session takes the epoch of the latest earlier fetch (not a fetch
-  // in its own cycle, which may be the target of its own redirect); with no fetch seen since
-  // reset it can only take its own decode epoch.
+  // A first issue with no fetch captured since reset cannot tell wrong-path from right-path
+  // (a monitor reset while the front end waits): the path stays undecided until evidence.
   assign first_issue = check_active && cap_decode_fire && !epoch_valid_reg;
-  assign first_epoch = fetch_seen_reg ? fetch_epoch_reg : cap_decode_epoch;
+  assign undecided = (first_issue && !fetch_seen_reg) || (check_active && undecided_reg);
+  // The working epoch is the one the undecided path assumes: the first issue's own decode
+  // epoch in its cycle, the register after it.
+  assign working_epoch = first_issue ? cap_decode_epoch : epoch_reg;
+  // A redirect that is not killed may have its target fetched in the same cycle, so a fetch
+  // there is no evidence of the old path's epoch; the redirect itself decides instead.
+  assign redirect_claim = cap_exec_fire && cap_exec_redirect && !cap_exec_kill;
+  assign table_applies = undecided && !redirect_claim;
+  // A correct core issues at pipe_empty zero or more instructions of the epoch before the last
+  // redirect, then the right epoch (that epoch + 1), and kills only wrong-path instructions;
+  // the first of these pieces of evidence in the table of Arming sets the epoch.
+  assign fetch_decides = table_applies && cap_fetch_valid;
+  assign issue_differs = cap_decode_fire && (cap_decode_epoch != working_epoch);
+  assign unmarked_kill = cap_exec_fire && cap_exec_kill && comp_unmarked;
+
+  // The epoch in force this cycle, against which the issue is judged; a redirect window opened
+  // in the cycle expects it + 1. The first issue of a decided session takes the latest earlier
+  // fetch's epoch (not one in its own cycle, which may be the target of its own redirect).
+  always @* begin
+    if (fetch_decides) begin
+      epoch_in_force = cap_fetch_epoch;
+    end else if (table_applies && issue_differs) begin
+      epoch_in_force = cap_decode_epoch;
+    end else if (table_applies && unmarked_kill) begin
+      epoch_in_force = working_epoch + EPOCH_ONE;
+    end else if (undecided) begin
+      epoch_in_force = working_epoch;
+    end else if (first_issue) begin
+      epoch_in_force = fetch_epoch_reg;
+    end else begin
+      epoch_in_force = epoch_reg;
+    end
+  end
+
+  // A changed epoch on the undecided path means every entry stored under the working epoch was
+  // on the wrong path: the scoreboard marks them all in this cycle.
+  assign path_resync = undecided && (epoch_in_force != working_epoch);
 
   always @* begin
-    epoch_base       = first_issue ? first_epoch : epoch_reg;
     epoch_valid_next = epoch_valid_reg || first_issue;
     // Split redirection: a right-path redirect moves execute to the next epoch, modulo
-    // 2^EPOCH_W; a first issue that redirects at once lands on the adopted epoch + 1.
-    epoch_next       = rp_redirect ? (epoch_base + EPOCH_ONE) : epoch_base;
+    // 2^EPOCH_W; a first issue that redirects at once lands on the epoch in force + 1.
+    epoch_next       = rp_redirect ? (epoch_in_force + EPOCH_ONE) : epoch_in_force;
+    // A fetch counted by the table or a right-path redirect decides the path. undecided is 0
+    // outside checking-active cycles, so the register clears there as well.
+    undecided_next   = undecided && !fetch_decides && !rp_redirect;
     if (!check_active) begin
       epoch_next       = EPOCH_ZERO;
       epoch_valid_next = 1'b0;
@@ -76,15 +127,15 @@ module apron_epoch_check #(
     if (!rst_n) begin
       epoch_reg       <= EPOCH_ZERO;
       epoch_valid_reg <= 1'b0;
+      undecided_reg   <= 1'b0;
     end else begin
       epoch_reg       <= epoch_next;
       epoch_valid_reg <= epoch_valid_next;
+      undecided_reg   <= undecided_next;
     end
   end
 
-  // The epoch in force this cycle: at the first issue of a session it is the adopted epoch,
-  // against which that issue is judged, and a redirect window it opens expects epoch + 1.
-  assign mon_epoch = epoch_base;
+  assign mon_epoch = epoch_in_force;
   assign mon_epoch_valid = epoch_valid_reg;
 
   // reg_write (from the retire unit) excludes x0; an untracked completion is not checked.

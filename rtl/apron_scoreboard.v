@@ -32,6 +32,7 @@ module apron_scoreboard #(
     input  wire                         cap_exec_kill,
     input  wire                         cap_exec_redirect,
     input  wire [          EPOCH_W-1:0] mon_epoch,
+    input  wire                         path_resync,
     output reg                          comp_valid,
     output reg                          comp_tracked,
     output reg  [             XLEN-1:0] comp_pc,
@@ -40,6 +41,7 @@ module apron_scoreboard #(
     output reg  [                  4:0] comp_dst,
     output reg                          comp_dst_valid,
     output reg                          comp_wrong,
+    output wire                         comp_unmarked,
     output reg                          comp_right,
     output reg  [             XLEN-1:0] comp_static_target,
     output reg                          comp_offset_is_4,
@@ -154,9 +156,11 @@ module apron_scoreboard #(
   // Insert comes before remove, so a fire with nothing in flight takes the same-cycle insert.
   assign comp_is_insert = fire && insert && nothing_in_flight;
   assign store_new = insert && !comp_is_insert;
+  // Kill evidence for the undecided path, from registers and pins only: mon_epoch depends on it.
+  assign comp_unmarked = (remove_stored && !slot_wrong_reg[0]) || comp_is_insert;
   assign new_dst_valid = dec_known && dec_rd_used;
   // The epoch in force is defined in every issue cycle, the first issue of a session
-  // included (it is judged against the fetch side's epoch).
+  // included (judged against the fetch side's epoch, or the undecided path's evidence).
   assign new_epoch_wrong = (cap_decode_epoch != mon_epoch);
   // x0 is read but never produced, so it never matches.
   assign src1_live = dec_known && dec_rs1_used && (dec_rs1 != `APRON_REG_X0);
@@ -185,7 +189,7 @@ module apron_scoreboard #(
       comp_kind          = slot_kind_reg[0+:KIND_W];
       comp_dst           = slot_dst_reg[0+:5];
       comp_dst_valid     = slot_dst_valid_reg[0];
-      comp_wrong         = slot_wrong_reg[0];
+      comp_wrong         = slot_wrong_reg[0] || path_resync;
       comp_static_target = slot_target_reg[0+:XLEN];
       comp_offset_is_4   = slot_off4_reg[0];
     end else if (comp_is_insert) begin
@@ -217,7 +221,7 @@ module apron_scoreboard #(
       old_valid = 1'b1;
       old_pc    = slot_pc_reg[0+:XLEN];
       old_instr = slot_instr_reg[0+:32];
-      old_wrong = slot_wrong_reg[0];
+      old_wrong = slot_wrong_reg[0] || path_resync;
     end else if (insert && nothing_in_flight) begin
       old_valid = 1'b1;
       old_pc    = cap_decode_pc;
@@ -306,9 +310,9 @@ module apron_scoreboard #(
     slot_dst_valid_next = shift_dst_valid;
     slot_target_next    = shift_target;
     slot_off4_next      = shift_off4;
-    // A right-path redirect turns every remaining entry wrong-path, and a younger same-cycle
-    // issue too: the positional rule stays exact when the epoch aliases.
-    slot_wrong_next     = rp_redirect ? (shift_wrong | shift_valid) : shift_wrong;
+    // A right-path redirect turns every remaining entry and a younger same-cycle issue wrong-path
+    // (exact when the epoch aliases); a resync of the undecided path every remaining entry.
+    slot_wrong_next     = (rp_redirect || path_resync) ? (shift_wrong | shift_valid) : shift_wrong;
     for (slot_index = 0; slot_index < SB_SLOTS; slot_index = slot_index + 1) begin
       if (insert_at[slot_index]) begin
         slot_pc_next[slot_index*XLEN+:XLEN]       = cap_decode_pc;

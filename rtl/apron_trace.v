@@ -257,6 +257,7 @@ module apron_trace #(
   wire [                  4:0] comp_dst;
   wire                         comp_dst_valid;
   wire                         comp_wrong;
+  wire                         comp_unmarked;
   wire                         comp_right;
   wire [             XLEN-1:0] comp_static_target;
   wire                         comp_offset_is_4;
@@ -272,6 +273,7 @@ module apron_trace #(
   wire                         untracked_mode;
   wire [`APRON_INFLIGHT_W-1:0] inflight_count;
   wire [          EPOCH_W-1:0] mon_epoch;
+  wire                         path_resync;
   // Every issue is judged against mon_epoch, which is defined in every issue cycle; the
   // valid bit is left for observation by the bound checkers.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -305,6 +307,7 @@ module apron_trace #(
       .cap_exec_kill     (cap_exec_kill),
       .cap_exec_redirect (cap_exec_redirect),
       .mon_epoch         (mon_epoch),
+      .path_resync       (path_resync),
       .comp_valid        (comp_valid),
       .comp_tracked      (comp_tracked),
       .comp_pc           (comp_pc),
@@ -313,6 +316,7 @@ module apron_trace #(
       .comp_dst          (comp_dst),
       .comp_dst_valid    (comp_dst_valid),
       .comp_wrong        (comp_wrong),
+      .comp_unmarked     (comp_unmarked),
       .comp_right        (comp_right),
       .comp_static_target(comp_static_target),
       .comp_offset_is_4  (comp_offset_is_4),
@@ -386,26 +390,30 @@ module apron_trace #(
   apron_epoch_check #(
       .EPOCH_W(EPOCH_W)
   ) u_epoch_check (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .check_active    (check_active),
-      .cap_decode_fire (cap_decode_fire),
-      .cap_decode_epoch(cap_decode_epoch),
-      .rp_redirect     (rp_redirect),
-      .cap_exec_fire   (cap_exec_fire),
-      .comp_tracked    (comp_tracked),
-      .comp_wrong      (comp_wrong),
-      .reg_write       (reg_write),
-      .cap_dmem_valid  (cap_dmem_valid),
-      .cap_dmem_write  (cap_dmem_write),
-      .old_valid       (old_valid),
-      .old_wrong       (old_wrong),
-      .cap_fetch_valid (cap_fetch_valid),
-      .cap_fetch_epoch (cap_fetch_epoch),
-      .mon_epoch       (mon_epoch),
-      .mon_epoch_valid (mon_epoch_valid),
-      .stale_reg_flag  (stale_reg_flag),
-      .stale_mem_flag  (stale_mem_flag)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .check_active     (check_active),
+      .cap_decode_fire  (cap_decode_fire),
+      .cap_decode_epoch (cap_decode_epoch),
+      .rp_redirect      (rp_redirect),
+      .cap_exec_fire    (cap_exec_fire),
+      .cap_exec_kill    (cap_exec_kill),
+      .cap_exec_redirect(cap_exec_redirect),
+      .comp_tracked     (comp_tracked),
+      .comp_wrong       (comp_wrong),
+      .comp_unmarked    (comp_unmarked),
+      .reg_write        (reg_write),
+      .cap_dmem_valid   (cap_dmem_valid),
+      .cap_dmem_write   (cap_dmem_write),
+      .old_valid        (old_valid),
+      .old_wrong        (old_wrong),
+      .cap_fetch_valid  (cap_fetch_valid),
+      .cap_fetch_epoch  (cap_fetch_epoch),
+      .mon_epoch        (mon_epoch),
+      .mon_epoch_valid  (mon_epoch_valid),
+      .path_resync      (path_resync),
+      .stale_reg_flag   (stale_reg_flag),
+      .stale_mem_flag   (stale_mem_flag)
   );
 
   // ---------------------------------------------------------------- redirect check

@@ -1,8 +1,8 @@
-// Bound checker of apron_scoreboard's slot accounting: in-flight count, spare slots, the gap and
-// its position, the fallback, completion order, underrun, overrun, the RAW pause and the stored
-// entries against a shadow model written from doc/spec.rst ("The shadow scoreboard", "Unit
-// interfaces"). The same properties are proved unbounded by formal/apron_scoreboard_fv.sv;
-// this copy checks them in every simulation.
+// Bound checker of apron_scoreboard's slot accounting (in-flight count, spare slots, the gap,
+// the fallback, completion order, underrun, overrun, the RAW pause) and of path_resync's
+// wrong-path marking and comp_unmarked at its ports, against a shadow model written from the
+// specification ("The shadow scoreboard", "Arming", "Unit interfaces"). The scoreboard's formal
+// harness proves the same properties unbounded; this copy checks them in every simulation.
 `include "apron_defs.vh"
 
 module apron_scoreboard_props_sva #(
@@ -16,11 +16,14 @@ module apron_scoreboard_props_sva #(
     input logic                         cap_exec_fire,
     input logic                         cap_exec_kill,
     input logic                         cap_exec_redirect,
+    input logic                         path_resync,
     input logic                         comp_valid,
     input logic                         comp_tracked,
     input logic                         comp_wrong,
+    input logic                         comp_unmarked,
     input logic                         comp_right,
     input logic                         old_valid,
+    input logic                         old_wrong,
     input logic                         rp_redirect,
     input logic                         raw_flag,
     input logic                         overrun_flag,
@@ -49,6 +52,9 @@ module apron_scoreboard_props_sva #(
   logic [4:0] shadow_ahead;
   logic shadow_fallback;
   logic [4:0] shadow_stored;
+  // The oldest stored entries known to be wrong-path since a path_resync cycle: a resync marks
+  // every entry that stays stored (not the cycle's issue), and entries leave from the oldest.
+  logic [4:0] shadow_marked;
 
   wire issue = check_active && cap_decode_fire;
   wire fire = check_active && cap_exec_fire;
@@ -96,6 +102,7 @@ module apron_scoreboard_props_sva #(
       shadow_ahead    <= 5'd0;
       shadow_fallback <= 1'b0;
       shadow_stored   <= 5'd0;
+      shadow_marked   <= 5'd0;
     end else begin
       shadow_inflight <= shadow_inflight_next;
       shadow_paused <= (shadow_paused || shadow_overrun) && shadow_inflight_next != CntZero;
@@ -105,8 +112,14 @@ module apron_scoreboard_props_sva #(
       shadow_fallback <= (shadow_fallback || fallback_start) && shadow_inflight_next != CntZero;
       // The scoreboard's own comp_tracked removes an entry: a wrong one shows as a bound breach.
       shadow_stored <= shadow_stored + 5'(shadow_store) - 5'(comp_tracked);
+      shadow_marked <= path_resync ? stored_after :
+          (comp_stored && shadow_marked != 5'd0) ? shadow_marked - 5'd1 : shadow_marked;
     end
   end
+
+  // The completing or oldest entry is a stored one (not the same-cycle insert, not the gap's).
+  wire old_stored = check_active && old_valid && shadow_inflight != CntZero;
+  wire comp_insert = shadow_tracked && !comp_stored;
 
   // ------------------------------------------------------------------ registered outputs
   a_inflight_shadow :
@@ -297,8 +310,50 @@ module apron_scoreboard_props_sva #(
 
   a_no_flag_inactive :
   assert property (@(posedge clk) disable iff (!rst_n) !check_active |-> !comp_valid &&
-      !comp_tracked && !comp_right && !rp_redirect && !raw_flag && !overrun_flag && !underrun_flag)
+      !comp_tracked && !comp_right && !rp_redirect && !raw_flag && !overrun_flag &&
+      !underrun_flag && !comp_unmarked)
   else $error("scoreboard: a flag in an inactive cycle");
+
+  // ------------------------------------------------------------------ path_resync, comp_unmarked
+  // comp_wrong and old_wrong of a stored entry include path_resync.
+  a_resync_comp_wrong :
+  assert property (@(posedge clk) disable iff (!rst_n) comp_stored && path_resync |-> comp_wrong)
+  else $error("scoreboard: a stored entry completing in a path_resync cycle is not wrong-path");
+
+  a_resync_old_wrong :
+  assert property (@(posedge clk) disable iff (!rst_n) old_stored && path_resync |-> old_wrong)
+  else $error("scoreboard: the oldest stored entry in a path_resync cycle is not wrong-path");
+
+  // After a path_resync cycle every entry that remains stored is wrong-path.
+  a_marked_comp_wrong :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comp_stored && shadow_marked != 5'd0 |-> comp_wrong)
+  else $error("scoreboard: an entry stored through a path_resync completes right-path");
+
+  a_marked_old_wrong :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      old_stored && shadow_marked != 5'd0 |-> old_wrong)
+  else $error("scoreboard: an entry stored through a path_resync is the oldest, right-path");
+
+  // comp_unmarked: a stored entry completing with its stored wrong-path bit 0 (the bit
+  // comp_wrong shows outside a resync), or the same-cycle insert completing.
+  a_unmarked_insert :
+  assert property (@(posedge clk) disable iff (!rst_n) comp_insert |-> comp_unmarked)
+  else $error("scoreboard: the same-cycle insert completes without comp_unmarked");
+
+  a_unmarked_needs_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) comp_unmarked |-> comp_tracked)
+  else $error("scoreboard: comp_unmarked without a tracked completion");
+
+  a_unmarked_seen_unresynced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comp_stored && !path_resync |-> comp_unmarked == !comp_wrong)
+  else $error("scoreboard: comp_unmarked %0b against comp_wrong %0b", comp_unmarked, comp_wrong);
+
+  a_unmarked_not_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comp_stored && shadow_marked != 5'd0 |-> !comp_unmarked)
+  else $error("scoreboard: comp_unmarked on an entry stored through a path_resync");
 
 endmodule
 

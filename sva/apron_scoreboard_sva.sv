@@ -1,6 +1,7 @@
 // Bound checker of apron_scoreboard: slot accounting with the spare slots, the gap and the
 // fallback, the RAW pause, completion order, comp_right and underrun consistency, nothing
-// flagged in inactive cycles, and the static target of a same-cycle insert.
+// flagged in inactive cycles, the static target of a same-cycle insert, and the wrong-path bits
+// that path_resync marks and comp_unmarked reads (the specification, "Arming").
 `include "apron_defs.vh"
 module apron_scoreboard_sva #(
     parameter integer XLEN     = 32,
@@ -14,17 +15,22 @@ module apron_scoreboard_sva #(
     input wire                         check_active,
     input wire                         cap_decode_fire,
     input wire [             XLEN-1:0] cap_decode_pc,
+    input wire [          EPOCH_W-1:0] cap_decode_epoch,
     input wire [                 20:0] dec_offset,
     input wire                         cap_exec_fire,
     input wire                         cap_exec_kill,
     input wire                         cap_exec_redirect,
+    input wire [          EPOCH_W-1:0] mon_epoch,
+    input wire                         path_resync,
     input wire                         comp_valid,
     input wire                         comp_tracked,
     input wire                         comp_wrong,
+    input wire                         comp_unmarked,
     input wire                         comp_right,
     input wire [             XLEN-1:0] comp_static_target,
     input wire                         comp_offset_is_4,
     input wire                         old_valid,
+    input wire                         old_wrong,
     input wire                         rp_redirect,
     input wire                         raw_flag,
     input wire                         overrun_flag,
@@ -32,9 +38,10 @@ module apron_scoreboard_sva #(
     input wire                         raw_paused,
     input wire                         untracked_mode,
     input wire [`APRON_INFLIGHT_W-1:0] inflight_count,
-    // Internal: one valid bit per stored slot, the slots older than the gap, the gap count
-    // and the fallback.
+    // Internal: one valid bit and one wrong-path bit per stored slot, the slots older than the
+    // gap, the gap count and the fallback.
     input wire [ SB_SIZE+SB_SPARE-1:0] slot_valid,
+    input wire [ SB_SIZE+SB_SPARE-1:0] slot_wrong,
     input wire [ SB_SIZE+SB_SPARE-1:0] slot_ahead,
     input wire [`APRON_INFLIGHT_W-1:0] gap_count,
     input wire                         fallback
@@ -332,6 +339,46 @@ module apron_scoreboard_sva #(
       comp_offset_is_4 == (dec_offset == 21'd4))
   else $error("scoreboard: static target of a same-cycle insert is not pc + dec_offset");
 
+  // path_resync marks every stored entry wrong-path in its cycle: comp_wrong and old_wrong of a
+  // stored entry (slot 0, the oldest) are its bit OR path_resync, and the entries that stay
+  // stored keep the mark; the issuing instruction is judged against the epoch in force.
+  wire comp_insert = comp_tracked && (slot_valid == '0);
+  wire old_stored = check_active && old_valid && (inflight_count != 0);
+  // The slots of the entries that stay stored after this cycle's completion, this cycle's issue
+  // not included.
+  wire [SbSlots-1:0] remaining = SbSlots'(({{SbSlots{1'b0}}, 1'b1} << (stored_count -
+      tracked_removal)) - 1'b1);
+
+  a_comp_wrong_stored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracked_removal |-> comp_wrong == (slot_wrong[0] || path_resync))
+  else $error("scoreboard: comp_wrong of a stored entry is not its bit OR path_resync");
+
+  a_old_wrong_stored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      old_stored |-> old_wrong == (slot_wrong[0] || path_resync))
+  else $error("scoreboard: old_wrong of a stored entry is not its bit OR path_resync");
+
+  a_insert_judged_in_force :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comp_insert |-> comp_wrong == (cap_decode_epoch != mon_epoch))
+  else $error("scoreboard: a same-cycle insert is not judged against the epoch in force");
+
+  a_resync_remaining_wrong :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_active && path_resync |=> (slot_wrong & $past(
+      remaining
+  )) == $past(
+      remaining
+  ))
+  else $error("scoreboard: an entry stored through a path_resync cycle is not wrong-path");
+
+  // comp_unmarked reads the stored bit and the fire and issue pins, never mon_epoch.
+  a_unmarked_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comp_unmarked == ((tracked_removal && !slot_wrong[0]) || comp_insert))
+  else $error("scoreboard: comp_unmarked is not an unmarked stored head or the insert completing");
+
 endmodule
 
 bind apron_scoreboard apron_scoreboard_sva #(
@@ -346,17 +393,22 @@ bind apron_scoreboard apron_scoreboard_sva #(
     .check_active      (check_active),
     .cap_decode_fire   (cap_decode_fire),
     .cap_decode_pc     (cap_decode_pc),
+    .cap_decode_epoch  (cap_decode_epoch),
     .dec_offset        (dec_offset),
     .cap_exec_fire     (cap_exec_fire),
     .cap_exec_kill     (cap_exec_kill),
     .cap_exec_redirect (cap_exec_redirect),
+    .mon_epoch         (mon_epoch),
+    .path_resync       (path_resync),
     .comp_valid        (comp_valid),
     .comp_tracked      (comp_tracked),
     .comp_wrong        (comp_wrong),
+    .comp_unmarked     (comp_unmarked),
     .comp_right        (comp_right),
     .comp_static_target(comp_static_target),
     .comp_offset_is_4  (comp_offset_is_4),
     .old_valid         (old_valid),
+    .old_wrong         (old_wrong),
     .rp_redirect       (rp_redirect),
     .raw_flag          (raw_flag),
     .overrun_flag      (overrun_flag),
@@ -365,6 +417,7 @@ bind apron_scoreboard apron_scoreboard_sva #(
     .untracked_mode    (untracked_mode),
     .inflight_count    (inflight_count),
     .slot_valid        (slot_valid_reg),
+    .slot_wrong        (slot_wrong_reg),
     .slot_ahead        (slot_ahead_reg),
     .gap_count         (gap_count_reg),
     .fallback          (fallback_reg)

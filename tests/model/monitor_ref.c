@@ -108,6 +108,10 @@ static struct {
        the state: the right-path epoch that the first issue of a session adopts */
     unsigned fetch_epoch;
     int      fetch_seen;
+    /* no fetch had been seen since reset at the first issue, and neither a fetch nor a
+       right-path redirect has decided the path since: the monitor epoch is only the working
+       epoch, which later evidence may move */
+    int      undecided;
     int      win_open;
     uint64_t win_target;
     unsigned win_epoch;
@@ -688,18 +692,6 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         /* overrun: every issue that leaves more than SB_SIZE in flight */
         if (df && inflight + 1 - xf > m.p.sb_size)
             overrun = 1;
-        /* the epoch in force for this issue: before the first issue of the session, the
-           fetch side's (fetches of earlier cycles only), else the issue's own */
-        const unsigned epoch_now = m.mon_epoch_valid ? m.mon_epoch
-                                   : m.fetch_seen ? m.fetch_epoch : (unsigned)c.decode_epoch;
-        int wrong_issue = c.decode_epoch != epoch_now;
-        newe.pc = c.decode_pc;
-        newe.instr = c.decode_instr;
-        newe.dst = di.rd;
-        newe.dst_valid = di.rd_used;
-        newe.kind = di.kind;
-        newe.wrong = wrong_issue;
-
         /* the completion applies to the oldest in flight, counting a same-cycle insert: the
            stored entries older than the gap, the gap, the stored entries younger than it, the
            fallback's instructions */
@@ -707,15 +699,61 @@ void monref_step(const tap_pins_t *cap_in, int tready)
             if (gap_at_head) {
                 comp_valid = 1; comp_gap = 1;
             } else if (n > 0) {
-                comp_valid = 1; comp_tracked = 1; comp_stored = 1; comp = m.sb[0];
+                comp_valid = 1; comp_tracked = 1; comp_stored = 1;
             } else if (inflight > 0) {
                 comp_valid = 1;
             } else if (df) {
                 /* nothing in flight: the issue is stored (no slot full, no fallback) and completes */
-                comp_valid = 1; comp_tracked = 1; comp_is_new = 1; comp = newe;
+                comp_valid = 1; comp_tracked = 1; comp_is_new = 1;
             } else {
                 underrun = 1;
             }
+        }
+        /* the completion's stored wrong-path bit is still 0 (or it is the same-cycle insert);
+           taken before the epoch, which depends on it in an undecided cycle */
+        const int comp_unmarked = comp_is_new || (comp_stored && !m.sb[0].wrong);
+
+        /* the epoch in force. A first issue with a fetch seen since reset takes the fetch
+           side's epoch (fetches of earlier cycles only, as a two-stage core may fetch the
+           target of that issue's own redirect in its cycle). Without one the path is
+           undecided: the working epoch is the first issue's own decode epoch, then the
+           register, and the cycle's evidence in priority order may move it. A cycle with an
+           execute fire with redirect and without kill takes no evidence, since its fetch may
+           be that redirect's target. */
+        const int first_issue = df && !m.mon_epoch_valid;
+        const int undecided_cycle = (first_issue && !m.fetch_seen) || m.undecided;
+        const unsigned working_epoch = first_issue ? (unsigned)c.decode_epoch : m.mon_epoch;
+        const int exec_redirect_no_kill = xf && redir && !kill;
+        unsigned epoch_now = m.mon_epoch;
+        int fetch_decides = 0, path_resync = 0;
+        if (undecided_cycle) {
+            epoch_now = working_epoch;
+            if (!exec_redirect_no_kill) {
+                if (c.fetch_valid) {
+                    epoch_now = c.fetch_epoch;               /* the fetch side is right-path */
+                    fetch_decides = 1;
+                } else if (df && c.decode_epoch != working_epoch) {
+                    epoch_now = c.decode_epoch;              /* a younger issue of another epoch */
+                } else if (xf && kill && comp_unmarked) {
+                    epoch_now = (working_epoch + 1) & m.emask;   /* only wrong-path is killed */
+                }
+            }
+            /* every unmarked stored entry has the working epoch: all of them are wrong-path */
+            path_resync = epoch_now != working_epoch;
+        } else if (first_issue) {
+            epoch_now = m.fetch_epoch;
+        }
+        newe.pc = c.decode_pc;
+        newe.instr = c.decode_instr;
+        newe.dst = di.rd;
+        newe.dst_valid = di.rd_used;
+        newe.kind = di.kind;
+        newe.wrong = c.decode_epoch != epoch_now;
+        if (comp_stored) {
+            comp = m.sb[0];
+            comp.wrong = comp.wrong || path_resync;
+        } else if (comp_is_new) {
+            comp = newe;
         }
         /* the issue is judged against the scoreboard as the completion leaves it */
         const int n_left = n - comp_stored;
@@ -737,6 +775,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         }
         if (n > 0 && !gap_at_head) {
             old_valid = 1; old = m.sb[0];
+            old.wrong = old.wrong || path_resync;
         } else if (inflight == 0 && df) {
             old_valid = 1; old = newe;
         }
@@ -791,15 +830,13 @@ void monref_step(const tap_pins_t *cap_in, int tready)
             }
         }
 
-        /* epoch */
-        unsigned ep = m.mon_epoch;
-        int epv = m.mon_epoch_valid;
-        if (df && !epv) {
-            ep = epoch_now;
-            epv = 1;
-        }
+        /* epoch: the register takes the epoch in force, + 1 past a right-path redirect; the
+           path stays undecided until a fetch counted above or a right-path redirect */
+        unsigned ep = epoch_now;
+        int epv = m.mon_epoch_valid || df;
         if (rp_redirect)
             ep = (ep + 1) & m.emask;
+        const int undecided_next = undecided_cycle && !fetch_decides && !rp_redirect;
 
         /* redirect window */
         uint64_t miss_pc = 0;
@@ -845,7 +882,9 @@ void monref_step(const tap_pins_t *cap_in, int tready)
             int nn = 0;
             for (int i = comp_stored; i < n; i++)
                 next[nn++] = m.sb[i];
-            if (rp_redirect)
+            /* path_resync marks the remaining entries as a right-path redirect does; the
+               issuing instruction keeps its own judgement against the epoch in force */
+            if (rp_redirect || path_resync)
                 for (int i = 0; i < nn; i++)
                     next[i].wrong = 1;
             if (store_issue) {
@@ -875,6 +914,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         }
         m.mon_epoch = ep;
         m.mon_epoch_valid = epv;
+        m.undecided = undecided_next;
         m.exp_pc = exp;
         m.exp_valid = expv;
 
@@ -910,6 +950,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         m.fallback = 0;
         m.mon_epoch = 0;
         m.mon_epoch_valid = 0;
+        m.undecided = 0;
         m.win_open = 0;
         m.exp_pc = 0;
         m.exp_valid = 0;
@@ -1035,7 +1076,8 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         m.ts_prev_valid = 1;
     }
     /* the fetch epoch: loaded by every captured fetch, in any state; it counts from the
-       next cycle on (a fetch in the first issue's own cycle does not) */
+       next cycle on (a decided first issue ignores a fetch in its own cycle; the undecided
+       path reads the cycle's fetch pins directly) */
     if (c.fetch_valid) {
         m.fetch_epoch = c.fetch_epoch;
         m.fetch_seen = 1;

@@ -569,6 +569,9 @@ static int build_lost_wb(void)
     if (size < 2)
         return -1;
     at(0);
+    /* a fetch before the first issue decides the session's path (the specification's
+       "Arming"), so that the killed right-path completion below is judged as such */
+    fetch(0, pc, 0);
     /* RAW and LOST_WB in one cycle: the first capture takes the issuing reader */
     issue(1, pc, ADDI(1, 0, 1), 0);
     issue(2, pc + 4, LW(5, 2, 0), 0);

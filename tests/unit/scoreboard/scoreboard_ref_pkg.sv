@@ -1,7 +1,8 @@
 // Cycle-accurate reference of the shadow scoreboard, written from the block specification:
 // SB_SIZE + SB_SPARE slots, insert, in-order remove, search with the bypass table, wrong-path
 // bits, overrun, the RAW pause, the gap of untracked instructions and the fallback, the tracked
-// right-path completion, and the static target (pc + dec_offset and "offset is 4") at issue.
+// right-path completion, the static target (pc + dec_offset and "offset is 4") at issue, and
+// path_resync (every stored entry wrong-path) with comp_unmarked for the undecided path.
 `include "apron_defs.vh"
 package scoreboard_ref_pkg;
 
@@ -27,6 +28,11 @@ package scoreboard_ref_pkg;
     logic        kill;
     logic        redirect;
     logic [3:0]  mon_epoch;
+    // The undecided path's resync: every stored entry becomes wrong-path in this cycle.
+    logic        path_resync;
+    // With the monitor epoch set: the epoch in force minus the epoch register (a resync moves
+    // it); relative decode epochs are taken from the epoch in force.
+    logic [3:0]  force_shift;
     // While the monitor epoch is not yet set: the adopted epoch (the latest earlier fetch's)
     // minus the decode epoch; not 0 for a first issue fetched before the last redirect.
     logic [3:0]  adopted_lead;
@@ -55,6 +61,7 @@ package scoreboard_ref_pkg;
     logic   comp_valid;
     logic   comp_tracked;
     logic   comp_right;
+    logic   comp_unmarked;
     entry_t comp;
     logic   old_valid;
     entry_t old;
@@ -72,12 +79,18 @@ package scoreboard_ref_pkg;
     logic   gap_start;
     logic   gap_join;
     logic   fallback_start;
-    logic   behind_gap;         // an issue stored while a gap is open
-    logic   gap_comp;           // an untracked completion out of the gap
-    logic   younger_comp;       // a tracked completion of an entry stored behind a gap
+    logic   behind_gap;          // an issue stored while a gap is open
+    logic   gap_comp;            // an untracked completion out of the gap
+    logic   younger_comp;        // a tracked completion of an entry stored behind a gap
     logic   overrun_untracked;
     logic   overrun_with_comp;
     logic   pause_ends;
+    logic   resync_marks;        // a resync turned a stored right-path entry wrong-path
+    logic   resync_spare;        // ... one stored by an overrun (a spare slot)
+    logic   resync_comp;         // ... the one completing in the cycle
+    logic   resync_old;          // ... the oldest, seen on old_wrong
+    logic   resync_insert;       // a resync beside a stored insert judged against mon_epoch
+    logic   resync_insert_comp;  // a resync beside a same-cycle insert that completes
   } result_t;
 
   class scoreboard_model;
@@ -216,12 +229,19 @@ package scoreboard_ref_pkg;
       if (comp) begin
         result.comp_valid = 1'b1;
         if (comp_stored) begin
+          // A stored entry: its bit OR path_resync; unmarked by its stored bit alone.
           result.comp_tracked = 1'b1;
           result.comp = stored[0];
+          result.comp.wrong = stored[0].wrong || pins.path_resync;
+          result.comp_unmarked = !stored[0].wrong;
+          result.resync_comp = pins.path_resync && !stored[0].wrong;
           result.younger_comp = stored[0].behind;
         end else if (insert && inflight == 0) begin
+          // The same-cycle insert is judged against mon_epoch only, and is unmarked.
           result.comp_tracked = 1'b1;
           result.comp = new_entry;
+          result.comp_unmarked = 1'b1;
+          result.resync_insert_comp = pins.path_resync;
           comp_is_insert = 1'b1;
         end else begin
           result.comp_tracked = 1'b0;
@@ -241,6 +261,8 @@ package scoreboard_ref_pkg;
       if (inflight != 0 && ((stored_ahead() > 0) || (gap == 0 && stored_count > 0))) begin
         result.old_valid = 1'b1;
         result.old = stored[0];
+        result.old.wrong = stored[0].wrong || pins.path_resync;
+        result.resync_old = pins.path_resync && !stored[0].wrong;
       end else if (insert && inflight == 0) begin
         result.old_valid = 1'b1;
         result.old = new_entry;
@@ -254,19 +276,26 @@ package scoreboard_ref_pkg;
       result.overrun_with_comp = overrun && comp;
       // State at the end of the cycle.
       if (comp_stored) void'(stored.pop_front());
+      // A right-path redirect or a resync marks every remaining stored entry, spare slots
+      // included; the resync leaves the issuing instruction to its epoch judgement.
+      if (result.rp_redirect || pins.path_resync) begin
+        foreach (stored[i]) begin
+          if (!stored[i].wrong) begin
+            if (result.rp_redirect) result.marked_positional = 1'b1;
+            if (pins.path_resync) result.resync_marks = 1'b1;
+            if (pins.path_resync && stored[i].spare) result.resync_spare = 1'b1;
+          end
+          stored[i].wrong = 1'b1;
+        end
+      end
       if (insert && !comp_is_insert) begin
         // The positional rule: an issue beside a right-path redirect is behind it.
         if (result.rp_redirect) begin
           new_entry.wrong = 1'b1;
           result.marked_positional = 1'b1;
         end
+        result.resync_insert = pins.path_resync;
         stored.push_back(new_entry);
-      end
-      if (result.rp_redirect) begin
-        foreach (stored[i]) begin
-          if (!stored[i].wrong) result.marked_positional = 1'b1;
-          stored[i].wrong = 1'b1;
-        end
       end
       if (start_gap) begin
         gap_after   = 1;
@@ -357,16 +386,19 @@ package scoreboard_ref_pkg;
       if (got_value !== expected_value)
         $fatal(
             1,
-            "cycle %0d: %s expected %0h got %0h (active %0b issue %0b fire %0b kill %0b redirect %0b, in flight %0d, stored %0d, untracked %0b)",
+            "cycle %0d: %s expected %0h got %0h (active %0b issue %0b decode epoch %0h mon_epoch %0h fire %0b kill %0b redirect %0b path_resync %0b, in flight %0d, stored %0d, untracked %0b)",
             cycle,
             signal_name,
             expected_value,
             got_value,
             pins.active,
             pins.issue,
+            pins.decode_epoch,
+            pins.mon_epoch,
             pins.fire,
             pins.kill,
             pins.redirect,
+            pins.path_resync,
             inflight,
             stored_count,
             untracked
@@ -382,6 +414,7 @@ package scoreboard_ref_pkg;
     OUT_COMP_DST,
     OUT_COMP_WRONG,
     OUT_COMP_RIGHT,
+    OUT_COMP_UNMARKED,
     OUT_OLD_VALID,
     OUT_OLD_WRONG,
     OUT_RP_REDIRECT,
@@ -415,6 +448,11 @@ package scoreboard_ref_pkg;
       checks.push_back('{steps.size() - 1, signal, value, what});
     endfunction
 
+    // A count as an expected value, summed at 32 bits before it is widened.
+    static function logic [63:0] count_value(int value);
+      return 64'(value);
+    endfunction
+
     // One inactive cycle empties the scoreboard and clears the epoch.
     static function void flush();
       add(tb_util::idle(1'b0));
@@ -434,6 +472,7 @@ package scoreboard_ref_pkg;
       add(pins);
       expect_out(OUT_COMP_VALID, 1, "two-stage comp_valid");
       expect_out(OUT_COMP_TRACKED, 1, "two-stage comp_tracked");
+      expect_out(OUT_COMP_UNMARKED, 1, "two-stage: the same-cycle insert is unmarked");
       expect_out(OUT_COMP_PC, pins.pc, "two-stage comp_pc");
       expect_out(OUT_COMP_DST, 5, "two-stage comp_dst");
       expect_out(OUT_OLD_VALID, 1, "two-stage old_valid");
@@ -443,6 +482,7 @@ package scoreboard_ref_pkg;
       // Underrun: a fire with nothing in flight and no issue.
       add(tb_util::complete_of(tb_util::idle()));
       expect_out(OUT_UNDERRUN, 1, "underrun_flag");
+      expect_out(OUT_COMP_UNMARKED, 0, "an underrun is not unmarked");
       expect_out(OUT_COMP_VALID, 0, "underrun comp_valid");
       add(tb_util::idle());
       expect_out(OUT_INFLIGHT, 0, "underrun removes nothing");
@@ -468,14 +508,15 @@ package scoreboard_ref_pkg;
         add(tb_util::idle());
         expect_out(OUT_RAW_PAUSED, 1, "raw_paused after an overrun");
         expect_out(OUT_UNTRACKED, 0, "a spare slot is not the untracked mode");
-        expect_out(OUT_INFLIGHT, 64'(sb_size + k + 1), "inflight after a spare-slot overrun");
+        expect_out(OUT_INFLIGHT, count_value(sb_size + k + 1),
+                   "inflight after a spare-slot overrun");
       end
       add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 6, 0, -1));
       expect_out(OUT_OVERRUN, 1, "overrun that finds every slot full");
       add(tb_util::idle());
       expect_out(OUT_UNTRACKED, 1, "untracked_mode after exhaustion");
       expect_out(OUT_RAW_PAUSED, 1, "raw_paused in the untracked mode");
-      expect_out(OUT_INFLIGHT, 64'(sb_size + sb_spare + 1), "inflight after exhaustion");
+      expect_out(OUT_INFLIGHT, count_value(sb_size + sb_spare + 1), "inflight after exhaustion");
       // RAW is paused: x6 is the destination of untracked or spare entries, and the stores
       // have none, so a RAW here could only come from a broken pause. The issue still
       // overruns: every issue that leaves more than SB_SIZE in flight.
@@ -493,6 +534,7 @@ package scoreboard_ref_pkg;
       expect_out(OUT_COMP_TRACKED, 0, "untracked completion comp_tracked");
       expect_out(OUT_COMP_RIGHT, 0, "untracked completion is not comp_right");
       expect_out(OUT_RP_REDIRECT, 1, "untracked completion redirect is followed");
+      expect_out(OUT_COMP_UNMARKED, 0, "an untracked completion is not unmarked");
       expect_out(OUT_OLD_VALID, 0, "old_valid with only untracked in flight");
       add(tb_util::complete_of(tb_util::idle()));
       expect_out(OUT_COMP_TRACKED, 0, "last untracked completion");
@@ -565,7 +607,7 @@ package scoreboard_ref_pkg;
       add(tb_util::idle());
       expect_out(OUT_UNTRACKED, 1, "a gap open");
       expect_out(OUT_RAW_PAUSED, 1, "RAW paused with a gap open");
-      expect_out(OUT_INFLIGHT, 64'(sb_size + sb_spare + 2), "slots and gap in flight");
+      expect_out(OUT_INFLIGHT, count_value(sb_size + sb_spare + 2), "slots and gap in flight");
       pins = tb_util::complete_of(tb_util::issue_of(tb_util::idle(), `APRON_KIND_LOAD, 11, -1, -1));
       add(pins);
       expect_out(OUT_COMP_TRACKED, 1, "the oldest stored entry completes before the gap");
@@ -658,6 +700,7 @@ package scoreboard_ref_pkg;
       add(tb_util::complete_of(pins, 1'b1));
       expect_out(OUT_COMP_TRACKED, 1, "old-epoch first issue completes tracked");
       expect_out(OUT_COMP_WRONG, 1, "old-epoch first issue completes wrong-path");
+      expect_out(OUT_COMP_UNMARKED, 0, "old-epoch first issue is stored marked");
       expect_out(OUT_COMP_RIGHT, 0, "old-epoch first issue is not comp_right");
       add(tb_util::complete_of(tb_util::idle()));
       expect_out(OUT_COMP_WRONG, 0, "target path in the adopted epoch comp_wrong");
@@ -756,6 +799,135 @@ package scoreboard_ref_pkg;
       add(tb_util::idle());
       expect_out(OUT_RAW_PAUSED, 0, "an inactive cycle clears the RAW pause");
       expect_out(OUT_INFLIGHT, 0, "an inactive cycle clears the count");
+      build_resync(sb_size, sb_spare);
+    endfunction
+
+    static function stim_t resync_of(stim_t base, logic [3:0] shift = 4'd0);
+      stim_t pins = base;
+      pins.path_resync = 1'b1;
+      pins.force_shift = shift;
+      return pins;
+    endfunction
+
+    // The undecided path's resync (path_resync): every stored entry becomes wrong-path in the
+    // cycle, the oldest and the completing one included, and stays marked, spare slots too; the
+    // issuing instruction is judged against the epoch in force (shift: that epoch minus the
+    // register), a same-cycle insert that completes as well; comp_unmarked shows the stored bit.
+    static function void build_resync(int sb_size, int sb_spare);
+      stim_t pins;
+      flush();
+      add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 1, -1, -1));
+      add(resync_of(tb_util::idle()));
+      expect_out(OUT_OLD_VALID, 1, "resync: a stored oldest");
+      expect_out(OUT_OLD_WRONG, 1, "resync: the oldest is wrong-path in the resync cycle");
+      add(tb_util::idle());
+      expect_out(OUT_OLD_WRONG, 1, "resync: the oldest stays marked");
+      add(tb_util::complete_of(tb_util::idle(), 1'b1));
+      expect_out(OUT_COMP_TRACKED, 1, "resync: the marked entry completes tracked");
+      expect_out(OUT_COMP_WRONG, 1, "resync: the marked entry completes wrong-path");
+      expect_out(OUT_COMP_UNMARKED, 0, "resync: the marked entry is not unmarked");
+      expect_out(OUT_COMP_RIGHT, 0, "resync: the marked entry is not comp_right");
+      flush();
+      // The completing entry in the resync cycle: wrong-path, yet unmarked by its stored bit.
+      if (sb_size >= 2) begin
+        add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 2, -1, -1));
+        add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 3, -1, -1));
+        add(resync_of(tb_util::complete_of(tb_util::idle(), 1'b1), 4'd1));
+        expect_out(OUT_COMP_WRONG, 1, "resync: the completing entry is wrong-path");
+        expect_out(OUT_COMP_UNMARKED, 1, "resync: the completing entry was unmarked");
+        expect_out(OUT_COMP_RIGHT, 0, "resync: the completing entry is not comp_right");
+        add(tb_util::complete_of(tb_util::idle()));
+        expect_out(OUT_COMP_WRONG, 1, "resync: the younger entry marked");
+        expect_out(OUT_COMP_UNMARKED, 0, "resync: the younger entry stored marked");
+        flush();
+      end
+      // A monitor reset while the front end waits: 0x1020 issues first in the working epoch;
+      // its kill comes as 0x105C issues in the epoch in force, one on, with the resync; the
+      // target path is right-path.
+      pins = tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 6, 0, -1);
+      add(pins);
+      expect_out(OUT_OLD_WRONG, 0, "reset while waiting: 0x1020 judged against its working epoch");
+      add(resync_of(
+          tb_util::complete_of(
+              tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 7, 0, -1), 1'b1
+          ),
+          4'd1
+          ));
+      expect_out(OUT_COMP_PC, pins.pc, "reset while waiting: 0x1020 completes");
+      expect_out(OUT_COMP_WRONG, 1, "reset while waiting: 0x1020 killed wrong-path");
+      expect_out(OUT_COMP_UNMARKED, 1, "reset while waiting: 0x1020 was unmarked");
+      expect_out(OUT_COMP_RIGHT, 0, "reset while waiting: 0x1020 not comp_right");
+      expect_out(OUT_RAW, 0, "reset while waiting: no RAW from x0");
+      add(tb_util::complete_of(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 8, 0, -1)));
+      expect_out(OUT_COMP_WRONG, 0, "reset while waiting: 0x105C right-path");
+      expect_out(OUT_COMP_RIGHT, 1, "reset while waiting: 0x105C comp_right");
+      add(tb_util::complete_of(tb_util::idle()));
+      expect_out(OUT_COMP_RIGHT, 1, "reset while waiting: the target path comp_right");
+      flush();
+      // A stored insert in the resync cycle is judged against the epoch in force.
+      if (sb_size >= 2) begin
+        add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 1, -1, -1));
+        add(resync_of(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 2, -1, -1), 4'd1));
+        expect_out(OUT_OLD_WRONG, 1, "resync beside an issue: the oldest wrong-path");
+        add(tb_util::complete_of(tb_util::idle()));
+        expect_out(OUT_COMP_WRONG, 1, "resync beside an issue: the older entry marked");
+        add(tb_util::complete_of(tb_util::idle()));
+        expect_out(OUT_COMP_WRONG, 0, "resync beside an issue in the epoch in force");
+        expect_out(OUT_COMP_UNMARKED, 1, "resync beside an issue in the epoch in force: unmarked");
+        expect_out(OUT_COMP_RIGHT, 1, "resync beside an issue in the epoch in force: comp_right");
+        flush();
+        add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 1, -1, -1));
+        add(resync_of(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 2, -1, -1, 4'hF), 4'd1
+            ));
+        add(tb_util::complete_of(tb_util::idle()));
+        add(tb_util::complete_of(tb_util::idle()));
+        expect_out(OUT_COMP_WRONG, 1, "resync beside an issue of the working epoch");
+        expect_out(OUT_COMP_UNMARKED, 0, "resync beside an issue of the working epoch: marked");
+        flush();
+      end
+      // A same-cycle insert that completes in the resync cycle: judged against mon_epoch alone.
+      add(tb_util::complete_of(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 1, -1, -1)));
+      add(resync_of(
+          tb_util::complete_of(
+              tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 2, -1, -1)
+          ),
+          4'd1
+          ));
+      expect_out(OUT_COMP_TRACKED, 1, "resync, same-cycle insert: tracked");
+      expect_out(OUT_COMP_WRONG, 0, "resync, same-cycle insert in the epoch in force");
+      expect_out(OUT_COMP_UNMARKED, 1, "resync, same-cycle insert: unmarked");
+      expect_out(OUT_COMP_RIGHT, 1, "resync, same-cycle insert in the epoch in force: comp_right");
+      expect_out(OUT_OLD_WRONG, 0, "resync, same-cycle insert in the epoch in force: old_wrong");
+      add(resync_of(
+          tb_util::complete_of(
+              tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 3, -1, -1, 4'hF), 1'b1
+          ),
+          4'd1
+          ));
+      expect_out(OUT_COMP_WRONG, 1, "resync, same-cycle insert of another epoch");
+      expect_out(OUT_COMP_UNMARKED, 1, "resync, same-cycle insert of another epoch: unmarked");
+      expect_out(OUT_OLD_WRONG, 1, "resync, same-cycle insert of another epoch: old_wrong");
+      flush();
+      // Every slot, the spare ones included, is marked by one resync.
+      if (sb_spare > 0) begin
+        for (int k = 0; k < sb_size + sb_spare; k++)
+        add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 1 + k % 7, -1, -1));
+        add(resync_of(tb_util::idle()));
+        for (int k = 0; k < sb_size + sb_spare; k++) begin
+          add(tb_util::complete_of(tb_util::idle()));
+          expect_out(OUT_COMP_TRACKED, 1, "resync of every slot: tracked");
+          expect_out(OUT_COMP_WRONG, 1, "resync of every slot: wrong-path");
+          expect_out(OUT_COMP_UNMARKED, 0, "resync of every slot: marked");
+        end
+        flush();
+      end
+      // A resync while not checking-active changes nothing: the scoreboard is held empty.
+      add(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 1, -1, -1));
+      add(resync_of(tb_util::idle(1'b0)));
+      add(tb_util::complete_of(tb_util::issue_of(tb_util::idle(), `APRON_KIND_OTHER, 2, -1, -1)));
+      expect_out(OUT_COMP_WRONG, 0, "after an inactive resync: a first issue right-path");
+      expect_out(OUT_COMP_UNMARKED, 1, "after an inactive resync: unmarked");
+      flush();
     endfunction
   endclass
 

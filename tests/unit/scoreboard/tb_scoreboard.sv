@@ -1,6 +1,7 @@
 // Unit test of apron_scoreboard against the cycle-accurate reference: directed cases of the
 // specification's corner rules, then random legal and illegal issue/complete streams and
-// overfills through the spare slots into the gap and the fallback.
+// overfills through the spare slots into the gap and the fallback, with the undecided path's
+// path_resync at random.
 `include "apron_defs.vh"
 module tb_scoreboard #(
     parameter int XLEN    = 32,
@@ -33,6 +34,7 @@ module tb_scoreboard #(
   logic                         cap_exec_kill;
   logic                         cap_exec_redirect;
   logic [          EPOCH_W-1:0] mon_epoch;
+  logic                         path_resync;
   logic                         comp_valid;
   logic                         comp_tracked;
   logic [             XLEN-1:0] comp_pc;
@@ -42,6 +44,7 @@ module tb_scoreboard #(
   logic                         comp_dst_valid;
   logic                         comp_wrong;
   logic                         comp_right;
+  logic                         comp_unmarked;
   logic [             XLEN-1:0] comp_static_target;
   logic                         comp_offset_is_4;
   logic                         old_valid;
@@ -83,6 +86,7 @@ module tb_scoreboard #(
       .cap_exec_kill     (cap_exec_kill),
       .cap_exec_redirect (cap_exec_redirect),
       .mon_epoch         (mon_epoch),
+      .path_resync       (path_resync),
       .comp_valid        (comp_valid),
       .comp_tracked      (comp_tracked),
       .comp_pc           (comp_pc),
@@ -92,6 +96,7 @@ module tb_scoreboard #(
       .comp_dst_valid    (comp_dst_valid),
       .comp_wrong        (comp_wrong),
       .comp_right        (comp_right),
+      .comp_unmarked     (comp_unmarked),
       .comp_static_target(comp_static_target),
       .comp_offset_is_4  (comp_offset_is_4),
       .old_valid         (old_valid),
@@ -127,6 +132,9 @@ module tb_scoreboard #(
   int unsigned count_gap_join, count_fallback, count_behind_gap, count_gap_comp, count_younger_comp;
   int unsigned count_overrun_untracked, count_overrun_with_comp, count_pause_end;
   int unsigned count_first_old, count_first_adopted;
+  int unsigned count_resync, count_resync_marks, count_resync_spare, count_resync_comp;
+  int unsigned count_resync_old, count_resync_insert, count_resync_insert_comp;
+  int unsigned count_unmarked_kill, count_marked_comp;
 
   function automatic void compare(string signal_name, logic [63:0] expected_value,
                                   logic [63:0] got_value);
@@ -145,6 +153,7 @@ module tb_scoreboard #(
     compare("comp_valid", 64'(want.comp_valid), 64'(comp_valid));
     compare("comp_tracked", 64'(want.comp_tracked), 64'(comp_tracked));
     compare("comp_right", 64'(want.comp_right), 64'(comp_right));
+    compare("comp_unmarked", 64'(want.comp_unmarked), 64'(comp_unmarked));
     compare("rp_redirect", 64'(want.rp_redirect), 64'(rp_redirect));
     compare("raw_flag", 64'(want.raw_flag), 64'(raw_flag));
     compare("overrun_flag", 64'(want.overrun_flag), 64'(overrun_flag));
@@ -181,6 +190,7 @@ module tb_scoreboard #(
       OUT_COMP_DST: return 64'(comp_dst);
       OUT_COMP_WRONG: return 64'(comp_wrong);
       OUT_COMP_RIGHT: return 64'(comp_right);
+      OUT_COMP_UNMARKED: return 64'(comp_unmarked);
       OUT_OLD_VALID: return 64'(old_valid);
       OUT_OLD_WRONG: return 64'(old_wrong);
       OUT_RP_REDIRECT: return 64'(rp_redirect);
@@ -197,9 +207,15 @@ module tb_scoreboard #(
   task automatic cycle_apply(stim_t pins);
     @(negedge clk);
     rst_n = !pins.reset;
-    if (pins.epoch_relative) pins.decode_epoch = 4'(epoch_value + EPOCH_W'(pins.epoch_offset));
-    // The epoch in force: the register while set, else the adopted epoch.
-    pins.mon_epoch = epoch_valid ? 4'(epoch_value) : 4'(pins.decode_epoch + pins.adopted_lead);
+    // The epoch in force: the register (moved by a resync's shift) while set, else the adopted
+    // epoch; relative decode epochs are taken from it while set.
+    if (epoch_valid) begin
+      pins.mon_epoch = 4'(epoch_value + EPOCH_W'(pins.force_shift));
+      if (pins.epoch_relative) pins.decode_epoch = 4'(pins.mon_epoch + pins.epoch_offset);
+    end else begin
+      if (pins.epoch_relative) pins.decode_epoch = 4'(epoch_value + EPOCH_W'(pins.epoch_offset));
+      pins.mon_epoch = 4'(pins.decode_epoch + pins.adopted_lead);
+    end
     pins.pc = xlen_bits(pins.pc);
     check_active = pins.active;
     cap_decode_fire = pins.issue;
@@ -220,6 +236,7 @@ module tb_scoreboard #(
     cap_exec_kill = pins.kill;
     cap_exec_redirect = pins.redirect;
     mon_epoch = EPOCH_W'(pins.mon_epoch);
+    path_resync = pins.path_resync;
     #1;
     current_pins = pins;
     if (pins.reset) begin
@@ -251,25 +268,42 @@ module tb_scoreboard #(
       if (expected.overrun_untracked) count_overrun_untracked++;
       if (expected.overrun_with_comp) count_overrun_with_comp++;
       if (expected.pause_ends) count_pause_end++;
-      // The epoch rule: cleared when inactive, adopted at the first issue, +1 per redirect.
+      if (pins.active && pins.path_resync) count_resync++;
+      if (expected.resync_marks) count_resync_marks++;
+      if (expected.resync_spare) count_resync_spare++;
+      if (expected.resync_comp) count_resync_comp++;
+      if (expected.resync_old) count_resync_old++;
+      if (expected.resync_insert) count_resync_insert++;
+      if (expected.resync_insert_comp) count_resync_insert_comp++;
+      if (expected.comp_unmarked && pins.kill) count_unmarked_kill++;
+      if (expected.comp_tracked && !expected.comp_unmarked) count_marked_comp++;
+      // The epoch rule: cleared when inactive, set at the first issue; the register takes the
+      // epoch in force, + 1 on a right-path redirect.
       if (!pins.active) epoch_valid = 1'b0;
-      else if (!epoch_valid) begin
-        if (pins.issue) begin
+      else if (epoch_valid || pins.issue) begin
+        if (!epoch_valid) begin
           if (EPOCH_W'(pins.decode_epoch) != EPOCH_W'(pins.mon_epoch)) count_first_old++;
           else count_first_adopted++;
-          epoch_value = EPOCH_W'(pins.mon_epoch) + EPOCH_W'(expected.rp_redirect);
-          epoch_valid = 1'b1;
         end
-      end else if (expected.rp_redirect) epoch_value = epoch_value + 1'b1;
+        epoch_value = EPOCH_W'(pins.mon_epoch) + EPOCH_W'(expected.rp_redirect);
+        epoch_valid = 1'b1;
+      end
     end
     cycle++;
   endtask
 
   // A random cycle: while the monitor epoch is not yet set, the adopted epoch is the decode
-  // epoch or, as often, another one (a first issue fetched before the last redirect).
+  // epoch or, as often, another one (a first issue fetched before the last redirect). In a few
+  // active cycles a resync of the undecided path, never beside an execute fire that redirects
+  // without kill (the epoch unit excludes those cycles); with the epoch set it moves the epoch
+  // in force, as the table does.
   task automatic random_apply(stim_t pins);
     if (!epoch_valid && tb_util::chance(50))
       pins.adopted_lead = 4'(1 + tb_util::rng_next() % ((1 << EPOCH_W) - 1));
+    if (pins.active && !(pins.fire && pins.redirect && !pins.kill) && tb_util::chance(5)) begin
+      pins.path_resync = 1'b1;
+      if (epoch_valid) pins.force_shift = 4'(1 + tb_util::rng_next() % ((1 << EPOCH_W) - 1));
+    end
     cycle_apply(pins);
   endtask
 
@@ -415,6 +449,10 @@ module tb_scoreboard #(
         "tb_scoreboard: first issues in the adopted epoch %0d, in an older epoch (wrong-path) %0d",
         count_first_adopted, count_first_old);
     $display(
+        "tb_scoreboard: resyncs %0d, marking stored entries %0d (spare slots %0d), the completing one %0d, the oldest %0d; beside a stored insert %0d, a completing insert %0d; unmarked killed completions %0d, marked completions %0d",
+        count_resync, count_resync_marks, count_resync_spare, count_resync_comp, count_resync_old,
+        count_resync_insert, count_resync_insert_comp, count_unmarked_kill, count_marked_comp);
+    $display(
         "tb_scoreboard: gaps started %0d, joined %0d, fallbacks %0d, stored behind a gap %0d, gap completions %0d, completions behind a gap %0d",
         count_gap_start, count_gap_join, count_fallback, count_behind_gap, count_gap_comp,
         count_younger_comp);
@@ -424,9 +462,11 @@ module tb_scoreboard #(
         count_gap_join < 50 || count_fallback < 20 || count_behind_gap < 50 ||
         count_gap_comp < 100 || count_younger_comp < 50 ||
         count_overrun_untracked < 50 || count_overrun_with_comp < 50 || count_pause_end < 100 ||
-        count_first_adopted < 50 || count_first_old < 50 ||
+        count_first_adopted < 50 || count_first_old < 50 || count_resync_marks < 100 ||
+        count_resync_comp < 50 || count_resync_old < 50 || count_resync_insert < 50 ||
+        count_resync_insert_comp < 20 || count_unmarked_kill < 100 || count_marked_comp < 100 ||
         (SB_SPARE > 0 && (count_spare_insert < 100 || count_spare_comp < 100 ||
-                          count_spare_wrong < 10)))
+                          count_spare_wrong < 10 || count_resync_spare < 10)))
       $fatal(1, "coverage: a rule was reached too rarely (see the counts above)");
     $display("TEST PASSED");
     $finish;
