@@ -182,23 +182,44 @@ point                           transition                     reached by
                                                                ``fuzz_*``
 ==============================  =============================  ================================
 
-The first issue of a session (its epoch is adopted, see the specification's "Arming") and
-the writebacks of instructions outside the decoded subset:
+The first issue of a session (its epoch is set from the fetch side, see the specification's
+"Arming"), the undecided path after a reset with no fetch (its table of evidence, the
+resyncs that mark every stored entry wrong-path) and the writebacks of instructions outside
+the decoded subset:
 
-================================  ==========================================  ======================
+================================  ==========================================  =================================
 point                             condition                                   reached by
-================================  ==========================================  ======================
+================================  ==========================================  =================================
 ``c_arm_first_issue_wrong_path``  an old-epoch first issue (wrong-path)       ``script_arm_*``
 ``c_arm_first_issue_own_fetch``   a fetch in another epoch in the first       ``script_arm_two_stage``
-                                  issue's own cycle (not adopted)
-``c_arm_first_issue_no_fetch``    no fetch since reset: the decode epoch      ``script_lost_wb``,
-                                                                              ``script_stream``
+                                  issue's own cycle (not counted for a
+                                  decided path)
+``c_arm_first_issue_no_fetch``    no fetch since reset: the first issue's     ``script_stream``,
+                                  cycle starts an undecided path, its         ``script_arm_stall_*``,
+                                  decode epoch the working epoch              ``script_arm_undecided_*``
+``c_arm_undecided_own_fetch``     undecided: a fetch in the first issue's     ``script_arm_stall_0``,
+                                  own cycle decides (the fetch's epoch)       ``script_arm_stall_2``,
+                                                                              ``script_arm_stall_9``
+``c_arm_undecided_later_fetch``   undecided: a fetch in a later cycle         ``script_arm_undecided_issue``,
+                                  decides                                     ``script_arm_undecided_kill``,
+                                                                              ``script_arm_undecided_stale``
+``c_arm_undecided_issue_resync``  undecided, no fetch: a younger issue of     ``script_arm_undecided_issue``
+                                  another epoch than the working one
+                                  resyncs (``path_resync``)
+``c_arm_undecided_kill_resync``   undecided, no fetch nor issue of another    ``script_arm_undecided_kill``
+                                  epoch: a killed ``comp_unmarked``
+                                  completion resyncs (working epoch + 1)
+``c_arm_undecided_redirect``      undecided: a right-path redirect decides    ``script_arm_undecided_redirect``
+                                  (working epoch + 1; the table does not
+                                  apply in its cycle)
+``c_arm_undecided_resync_comp``   a resync in a cycle in which a stored       ``script_arm_undecided_issue``
+                                  entry completes (marked wrong-path)
 ``c_unknown_wb_accepted``         a write in a right-path UNKNOWN completion  ``script_unknown_wb``
 ``c_unknown_wb_wrong_path``       the same by a wrong-path one (STALE_REG)    ``script_unknown_wb``,
                                                                               ``fuzz_*``
 ``c_unknown_no_wb``               a right-path UNKNOWN retires with no write  ``script_unknown_wb``,
                                                                               ``fuzz_*``
-================================  ==========================================  ======================
+================================  ==========================================  =================================
 
 Post-trigger freeze
 ===================

@@ -1,8 +1,8 @@
-// Test-plan cover points of the whole monitor (doc/testplan.rst), bound to apron_trace: classes
-// by pipeline and BYPASS (apron_trace_class_cover), the requirements' corner cases, the spare
-// slots and checking in FROZEN, records by tready, SLVERR cases, arming transitions, the first
-// issue's epoch, unknown-instruction writebacks and the freeze at the POST_COUNT ends. `make
-// coverage` requires each by name.
+// Test-plan cover points of the whole monitor (the test plan), bound to apron_trace: classes by
+// pipeline and BYPASS (apron_trace_class_cover), the requirements' corner cases, the spare slots
+// and checking in FROZEN, records by tready, SLVERR cases, arming transitions, the first issue's
+// epoch and the undecided path, unknown-instruction writebacks and the freeze at the POST_COUNT
+// ends. `make coverage` requires each by name.
 `include "apron_defs.vh"
 
 module apron_trace_cover #(
@@ -41,7 +41,12 @@ module apron_trace_cover #(
     input wire [            EPOCH_W-1:0] fetch_epoch,
     input wire                           cap_exec_fire,
     input wire                           cap_exec_kill,
+    input wire                           cap_exec_redirect,
+    input wire                           rp_redirect,
     input wire                           comp_wrong,
+    input wire                           comp_unmarked,
+    input wire                           path_resync,
+    input wire                           undecided,
     input wire [      `APRON_KIND_W-1:0] comp_kind,
     input wire                           reg_write,
     // the scoreboard's state named for bound checkers: the fallback and the slots
@@ -317,9 +322,42 @@ module apron_trace_cover #(
   c_arm_first_issue_own_fetch :
   cover property (@(posedge clk) rst_n && first_issue && fetch_seen && cap_fetch_valid &&
       (cap_fetch_epoch != fetch_epoch));
-  // no fetch captured since reset: the first issue takes its own decode epoch
+  // no fetch captured since reset: the first issue's cycle starts an undecided path, its own
+  // decode epoch the working epoch
   c_arm_first_issue_no_fetch :
   cover property (@(posedge clk) rst_n && first_issue && !fetch_seen);
+
+  // ---------------------------------------------------------------- the undecided path
+  // Undecided cycles (the specification's "Arming"): the first issue's with no fetch since
+  // reset, and every later checking-active one until a fetch or a right-path redirect decides.
+  // The table of evidence applies only without an execute fire with a redirect and no kill.
+  wire undecided_first = first_issue && !fetch_seen;
+  wire undecided_cycle = reset_seen && rst_n && (undecided_first || (check_active && undecided));
+  wire table_applies = undecided_cycle && !(cap_exec_fire && cap_exec_redirect && !cap_exec_kill);
+  // the row of an issue whose decode epoch differs from the working epoch: that epoch in force
+  wire issue_row = cap_decode_fire && (cap_decode_epoch == mon_epoch) && path_resync;
+
+  // a fetch in the first issue's own cycle decides the path
+  c_arm_undecided_own_fetch :
+  cover property (@(posedge clk) table_applies && undecided_first && cap_fetch_valid);
+  // a fetch in a later undecided cycle decides the path
+  c_arm_undecided_later_fetch :
+  cover property (@(posedge clk) table_applies && !undecided_first && cap_fetch_valid);
+  // a younger issue of another epoch than the working one resyncs, with no fetch
+  c_arm_undecided_issue_resync :
+  cover property (@(posedge clk) table_applies && !undecided_first && !cap_fetch_valid &&
+      issue_row);
+  // a killed completion of an unmarked entry resyncs to the working epoch + 1, with no fetch
+  // and no issue of another epoch
+  c_arm_undecided_kill_resync :
+  cover property (@(posedge clk) table_applies && !cap_fetch_valid && !issue_row &&
+      cap_exec_fire && cap_exec_kill && comp_unmarked && path_resync);
+  // a right-path redirect decides the path
+  c_arm_undecided_redirect :
+  cover property (@(posedge clk) undecided_cycle && rp_redirect);
+  // a resync in a cycle in which a stored entry completes (marked wrong-path with the rest)
+  c_arm_undecided_resync_comp :
+  cover property (@(posedge clk) undecided_cycle && path_resync && comp_of_stored);
 
   // ---------------------------------------------------------------- unknown instructions
   wire unknown_completes = check_active && cap_exec_fire && comp_tracked &&
@@ -355,52 +393,57 @@ bind apron_trace apron_trace_cover #(
     .TDATA_WIDTH(TDATA_WIDTH),
     .EPOCH_W    (EPOCH_W)
 ) u_trace_cover (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .arm_state       (arm_state),
-    .check_active    (check_active),
-    .cycle_class     (cycle_class),
-    .cap_decode_fire (cap_decode_fire),
-    .dec_rs1         (dec_rs1),
-    .dec_rs1_used    (dec_rs1_used),
-    .dec_rs2         (dec_rs2),
-    .dec_rs2_used    (dec_rs2_used),
-    .inflight_count  (inflight_count),
-    .comp_valid      (comp_valid),
-    .comp_tracked    (comp_tracked),
-    .old_valid       (old_valid),
-    .overrun_flag    (overrun_flag),
-    .untracked_mode  (untracked_mode),
-    .cap_decode_epoch(cap_decode_epoch),
-    .cap_fetch_valid (cap_fetch_valid),
-    .cap_fetch_epoch (cap_fetch_epoch),
-    .mon_epoch       (mon_epoch),
-    .mon_epoch_valid (mon_epoch_valid),
-    .fetch_seen      (u_epoch_check.fetch_seen_reg),
-    .fetch_epoch     (u_epoch_check.fetch_epoch_reg),
-    .cap_exec_fire   (cap_exec_fire),
-    .cap_exec_kill   (cap_exec_kill),
-    .comp_wrong      (comp_wrong),
-    .comp_kind       (comp_kind),
-    .reg_write       (reg_write),
-    .fallback        (u_scoreboard.fallback_reg),
-    .slot_valid      (u_scoreboard.slot_valid_reg),
-    .slot_kind       (u_scoreboard.slot_kind_reg),
-    .slot_dst        (u_scoreboard.slot_dst_reg),
-    .slot_dst_valid  (u_scoreboard.slot_dst_valid_reg),
-    .slot_wrong      (u_scoreboard.slot_wrong_reg),
-    .slot_instr      (u_scoreboard.slot_instr_reg),
-    .m_axis_tready   (m_axis_tready),
-    .fifo_wr_en      (fifo_wr_en),
-    .fifo_wr_data    (fifo_wr_data),
-    .delta_sat       (delta_sat),
-    .drop_event      (drop_event),
-    .ctrl_enable     (ctrl_enable),
-    .mode_post_count (mode_post_count),
-    .reg_wr_en       (reg_wr_en),
-    .reg_wr_addr     (reg_wr_addr),
-    .reg_wr_err      (reg_wr_err),
-    .reg_rd_en       (reg_rd_en),
-    .reg_rd_addr     (reg_rd_addr),
-    .reg_rd_err      (reg_rd_err)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .arm_state        (arm_state),
+    .check_active     (check_active),
+    .cycle_class      (cycle_class),
+    .cap_decode_fire  (cap_decode_fire),
+    .dec_rs1          (dec_rs1),
+    .dec_rs1_used     (dec_rs1_used),
+    .dec_rs2          (dec_rs2),
+    .dec_rs2_used     (dec_rs2_used),
+    .inflight_count   (inflight_count),
+    .comp_valid       (comp_valid),
+    .comp_tracked     (comp_tracked),
+    .old_valid        (old_valid),
+    .overrun_flag     (overrun_flag),
+    .untracked_mode   (untracked_mode),
+    .cap_decode_epoch (cap_decode_epoch),
+    .cap_fetch_valid  (cap_fetch_valid),
+    .cap_fetch_epoch  (cap_fetch_epoch),
+    .mon_epoch        (mon_epoch),
+    .mon_epoch_valid  (mon_epoch_valid),
+    .fetch_seen       (u_epoch_check.fetch_seen_reg),
+    .fetch_epoch      (u_epoch_check.fetch_epoch_reg),
+    .cap_exec_fire    (cap_exec_fire),
+    .cap_exec_kill    (cap_exec_kill),
+    .cap_exec_redirect(cap_exec_redirect),
+    .rp_redirect      (rp_redirect),
+    .comp_wrong       (comp_wrong),
+    .comp_unmarked    (comp_unmarked),
+    .path_resync      (path_resync),
+    .undecided        (u_epoch_check.undecided_reg),
+    .comp_kind        (comp_kind),
+    .reg_write        (reg_write),
+    .fallback         (u_scoreboard.fallback_reg),
+    .slot_valid       (u_scoreboard.slot_valid_reg),
+    .slot_kind        (u_scoreboard.slot_kind_reg),
+    .slot_dst         (u_scoreboard.slot_dst_reg),
+    .slot_dst_valid   (u_scoreboard.slot_dst_valid_reg),
+    .slot_wrong       (u_scoreboard.slot_wrong_reg),
+    .slot_instr       (u_scoreboard.slot_instr_reg),
+    .m_axis_tready    (m_axis_tready),
+    .fifo_wr_en       (fifo_wr_en),
+    .fifo_wr_data     (fifo_wr_data),
+    .delta_sat        (delta_sat),
+    .drop_event       (drop_event),
+    .ctrl_enable      (ctrl_enable),
+    .mode_post_count  (mode_post_count),
+    .reg_wr_en        (reg_wr_en),
+    .reg_wr_addr      (reg_wr_addr),
+    .reg_wr_err       (reg_wr_err),
+    .reg_rd_en        (reg_rd_en),
+    .reg_rd_addr      (reg_rd_addr),
+    .reg_rd_err       (reg_rd_err)
 );

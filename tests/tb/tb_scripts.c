@@ -2,7 +2,7 @@
    (load-use after a misprediction, a scoreboard of stores and branches, x0, delta saturation
    with overflow, stream capacity, extension records, lost writebacks, the cross-trigger, the
    spare slots, their exhaustion and the gap, checking in FROZEN, arming beside an old-epoch
-   instruction, unknown instructions' writebacks), with hand-derived expectations. */
+   instruction, after a monitor reset with no fetch since, unknown instructions' writebacks). */
 #include "tb_scripts.h"
 
 #include <stdlib.h>
@@ -1371,6 +1371,226 @@ static int build_arm_two_stage(void)
     return 0;
 }
 
+/* ---- arming after a monitor reset with no fetch since: the undecided path ------------------- */
+
+/* A correct three-stage core's flow from PC0 in epoch e0 (pins 0 to 6, each issue fetching the
+   next pc), a taken BEQ to +0x40 at PC0 + 0x1C (pin 7, fetching PC0 + 0x20), its redirect at
+   pin 8 while PC0 + 0x20 waits in decode, the target's fetch in epoch e1 at pin 9, and the
+   target path's next ones at the pins after it (extra_fetches of them); then the monitor reset,
+   two cycles. The pins of the cycle before the reset are captured in a reset cycle, so no fetch
+   is captured since the reset. pipe_empty is held low before the reset so that the monitor
+   never arms there: the session after the reset is the run's only one. Returns the pin after
+   the reset. */
+static int reset_after_branch3(int e0, int e1, int extra_fetches)
+{
+    uint64_t pc = PC0;
+    int i, rd = 0, after;
+    for (i = 0; i < 7; i++, pc += 4)
+        rd = flow3_cycle(i, pc, e0, rd);
+    fetch(7, pc + 4, e0);
+    issue(7, pc, BEQ(0, 0, 0x40), e0);
+    fire(7, 0, 0, 0);
+    writeback(7, rd, 6);
+    fire(8, 0, 1, pc + 0x40);
+    for (i = 0; i <= extra_fetches; i++)
+        fetch(9 + i, pc + 0x40 + 4 * (uint64_t)i, e1);
+    after = 10 + extra_fetches;
+    reset_at(after, 2);
+    s.busy_until = after;
+    return after;
+}
+
+/* One cycle of a three-stage core: pc issues, the one before it (destination prev_rd, 0 for
+   none) completes with its write, and fetch_pc is fetched (0: no fetch). Returns the issued
+   destination. */
+static int flow3_fetching(int i, uint64_t pc, uint64_t fetch_pc, int epoch, int prev_rd)
+{
+    int rd = 1 + i % 7;
+    if (fetch_pc != 0)
+        fetch(i, fetch_pc, epoch);
+    issue(i, pc, ADDI(rd, 0, i & 0x3ff), epoch);
+    if (prev_rd != 0) {
+        fire(i, 0, 0, 0);
+        writeback(i, prev_rd, (uint64_t)((i - 1) & 0x3ff));
+    }
+    return rd;
+}
+
+/* The figures of a clean session after the reset: armed, nothing raised or captured, the given
+   retire events (every completion without kill, each with its RETIRE record), no trigger. */
+static void clean_after_reset(int last, int retires)
+{
+    checkpoint(last + 4, S_STATE, S_ARMED);
+    checkpoint_at(last + 5, R_STICKY, 0x1ffu, 0);
+    checkpoint_at(last + 6, R_CAP_CLASS, 0x1ffu, 0);
+    checkpoint_at(last + 7, R_RETIRED_LO, 0xffffffffu, (uint32_t)retires);
+    at(last + 7 + 5 * HOLD_CYCLES);
+    figure("triggers", 0);
+    figure("sessions", 1);
+    figure("retire_records", retires);
+}
+
+/* The monitor reset while the three-stage core's front end waits behind a taken branch: after
+   idle pipe_empty cycles, the instruction fetched before the redirect issues first with the old
+   epoch, with no fetch captured since the reset but the target path's next fetch in its own
+   cycle. That fetch decides the path (the table of the undecided path: its epoch, e1), so the
+   old-epoch issue is wrong-path and its kill no retire; the target path is right. No violation;
+   the retires are the target and the ten after it. */
+static int build_arm_stall(int idle)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e0 = 0, e1 = 1 & (int)mask;
+    int first = reset_after_branch3(e0, e1, 0) + idle, i, rd;
+    uint64_t target = PC0 + 0x5C, pc;
+    /* pins after the reset up to first: idle, pipe_empty high */
+    issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
+    fetch(first, target + 4, e1);
+    fire(first + 1, 1, 0, 0);
+    issue(first + 1, target, ADDI(7, 0, 1), e1);
+    fetch(first + 1, target + 8, e1);
+    rd = 7;
+    /* the front end runs two ahead of the issue from here: it fetched during the old issue */
+    for (i = first + 2, pc = target + 4; i < first + 12; i++, pc += 4)
+        rd = flow3_fetching(i, pc, pc + 8, e1, rd);
+    fire(i, 0, 0, 0);
+    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
+    clean_after_reset(i, 11);
+    return 0;
+}
+
+static int build_arm_stall_0(void) { return build_arm_stall(0); }
+static int build_arm_stall_2(void) { return build_arm_stall(2); }
+static int build_arm_stall_9(void) { return build_arm_stall(9); }
+
+/* As the stalled arming, but the front end had fetched the target and the one after it before
+   the reset and fetches nothing again until the third issue: the old-epoch instruction issues
+   with no evidence (taken as right-path for now), and in the next cycle the target issues with
+   the new epoch while the old one completes with kill. A younger issue of another epoch sets
+   the epoch in force to its own and marks every stored entry wrong-path, the completing one
+   included: the kill is no skipped retire, and the target is right-path. The fetch with the
+   third issue agrees with it. No violation; the retires are the target and the ten after it. */
+static int build_arm_undecided_issue(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e0 = 0, e1 = 1 & (int)mask;
+    int first = reset_after_branch3(e0, e1, 1) + 2, i, rd;
+    uint64_t target = PC0 + 0x5C, pc;
+    issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
+    fire(first + 1, 1, 0, 0);
+    issue(first + 1, target, ADDI(7, 0, 1), e1);
+    rd = 7;
+    for (i = first + 2, pc = target + 4; i < first + 12; i++, pc += 4)
+        rd = flow3_fetching(i, pc, pc + 4, e1, rd);
+    fire(i, 0, 0, 0);
+    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
+    clean_after_reset(i, 11);
+    return 0;
+}
+
+/* A two-stage core's flow from PC0 in epoch 0 (pins 0 to 6), a taken BEQ to +0x40 at PC0 + 0x1C
+   that issues and redirects at pin 7 while PC0 + 0x20 is fetched, the target's fetch in epoch
+   e1 at pin 8 (PC0 + 0x20 waits in decode), then the monitor reset. After two idle cycles the
+   old-epoch instruction issues and is killed in its own cycle, with no fetch captured since the
+   reset: a killed completion of an entry not marked wrong-path moves the epoch in force to the
+   working epoch + 1 and marks it wrong-path, so its kill is no skipped retire. The target
+   (fetched before the reset) issues with e1 and retires; the front end fetches again two
+   cycles later, in e1, and the target path runs on. No violation; the retires are the target
+   and the ten after it. */
+static int build_arm_undecided_kill(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e0 = 0, e1 = 1 & (int)mask;
+    int i, first = 11;
+    uint64_t pc = PC0, target = PC0 + 0x5C;
+    for (i = 0; i < 7; i++)
+        pc = flow2_cycle(i, pc, e0);
+    issue(7, pc, BEQ(0, 0, 0x40), e0);
+    fire(7, 0, 1, target);
+    fetch(7, pc + 4, e0);
+    fetch(8, target, e1);
+    reset_at(9, 2);
+    s.busy_until = 9;
+    /* pins 9 and 10: idle, pipe_empty high */
+    issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
+    fire(first, 1, 0, 0);
+    issue(first + 1, target, ADDI(7, 0, 1), e1);
+    fire(first + 1, 0, 0, 0);
+    writeback(first + 1, 7, 1);
+    fetch(first + 4, target + 4, e1);
+    pc = target + 4;
+    for (i = first + 5; i < first + 15; i++)
+        pc = flow2_cycle(i, pc, e1);
+    clean_after_reset(i - 1, 11);
+    return 0;
+}
+
+/* A two-stage core fetches a taken BEQ to +0x40 (at PC0 + 0x1C, in the last cycle before the
+   monitor reset, so that no fetch is captured since it); after three idle cycles the branch is
+   the first issue and completes with its redirect in its own cycle, fetching its target with
+   the new epoch there. The table does not apply in a cycle with a redirect without kill: the
+   branch is judged against its own epoch, right-path, its redirect is followed (the epoch moves
+   to e1, the window closes on the same-cycle fetch of the target) and it sets the expected PC to
+   its target. No violation; the retires are the branch and the ten of the target path. */
+static int build_arm_undecided_redirect(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e0 = 0, e1 = 1 & (int)mask;
+    int i, first = 10;
+    uint64_t pc = PC0, target = PC0 + 0x5C;
+    for (i = 0; i < 7; i++)
+        pc = flow2_cycle(i, pc, e0);                /* pin 6 fetches the branch */
+    reset_at(7, 2);
+    s.busy_until = 7;
+    /* pins 7 to 9: idle, pipe_empty high */
+    issue(first, pc, BEQ(0, 0, 0x40), e0);
+    fire(first, 0, 1, target);
+    fetch(first, target, e1);
+    pc = target;
+    for (i = first + 1; i < first + 11; i++)
+        pc = flow2_cycle(i, pc, e1);
+    clean_after_reset(i - 1, 11);
+    return 0;
+}
+
+/* The undecided path still finds a stale write. After the reset with no fetch since, the
+   old-epoch instruction (ADDI x6) issues alone: taken as right-path for now. In the next cycle
+   the fetch side fetches the target path's second instruction in e1, which decides the path
+   and marks the stored entry wrong-path; in the cycle after, the faulty core kills it but still
+   writes x6: STALE_REG (a writeback with the completion of a stored wrong-path entry), nothing
+   else (killed: no retire, no PCSEQ; its destination is x6: no ORPHAN). The target issues in
+   that cycle with e1, right-path, and the target path runs clean. */
+static int build_arm_undecided_stale(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e0 = 0, e1 = 1 & (int)mask;
+    int first = reset_after_branch3(e0, e1, 0) + 2, i, rd;
+    uint64_t target = PC0 + 0x5C, pc;
+    issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
+    fetch(first + 1, target + 4, e1);
+    fire(first + 2, 1, 0, 0);
+    writeback(first + 2, 6, 1);
+    expect(first + 2, CL_STALE_REG);
+    issue(first + 2, target, ADDI(7, 0, 1), e1);
+    fetch(first + 2, target + 8, e1);
+    rd = 7;
+    for (i = first + 3, pc = target + 4; i < first + 13; i++, pc += 4)
+        rd = flow3_fetching(i, pc, pc + 8, e1, rd);
+    fire(i, 0, 0, 0);
+    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
+    checkpoint(i + 4, S_STATE | S_CAPTURE, S_ARMED | S_CAPTURE);
+    checkpoint_at(i + 5, R_STICKY, 0x1ffu, CL_STALE_REG);
+    checkpoint_at(i + 6, R_CAP_CLASS, 0x1ffu, CL_STALE_REG);
+    checkpoint_at(i + 7, R_CAP_PC_LO, 0xffffffffu, (uint32_t)(PC0 + 0x20));
+    checkpoint_at(i + 8, R_CAP_INSTR, 0xffffffffu, ADDI(6, 0, 1));
+    checkpoint_at(i + 9, R_COUNT1, 0xffffffffu, 1);
+    checkpoint_at(i + 10, R_RETIRED_LO, 0xffffffffu, 11);
+    at(i + 10 + 8 * HOLD_CYCLES);
+    figure("triggers", 1);
+    figure("sessions", 1);
+    figure("retire_records", 11);
+    return 0;
+}
+
 /* ---- unknown instructions' writebacks ------------------------------------------------------ */
 
 /* A two-stage core (one cycle per instruction unless said). A CSR read and an M-extension
@@ -1660,6 +1880,20 @@ int script_build(const char *name, const script_config_t *cfg)
         rc = build_arm_reset();
     else if (strcmp(name, "arm_two_stage") == 0)
         rc = build_arm_two_stage();
+    else if (strcmp(name, "arm_stall_0") == 0)
+        rc = build_arm_stall_0();
+    else if (strcmp(name, "arm_stall_2") == 0)
+        rc = build_arm_stall_2();
+    else if (strcmp(name, "arm_stall_9") == 0)
+        rc = build_arm_stall_9();
+    else if (strcmp(name, "arm_undecided_issue") == 0)
+        rc = build_arm_undecided_issue();
+    else if (strcmp(name, "arm_undecided_kill") == 0)
+        rc = build_arm_undecided_kill();
+    else if (strcmp(name, "arm_undecided_redirect") == 0)
+        rc = build_arm_undecided_redirect();
+    else if (strcmp(name, "arm_undecided_stale") == 0)
+        rc = build_arm_undecided_stale();
     else if (strcmp(name, "unknown_wb") == 0)
         rc = build_unknown_wb();
     else if (strcmp(name, "fuzz") == 0)
