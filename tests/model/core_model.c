@@ -25,6 +25,8 @@
 enum { MEM_NONE = 0, MEM_LOAD = 1, MEM_STORE = 2 };
 /* where the specification's scoreboard puts an issue */
 enum { ISSUE_STORED = 0, ISSUE_GAP = 1, ISSUE_FALLBACK = 2 };
+/* the front-end stall around a monitor reset: decode and fetch wait, then fetch alone */
+enum { STALL_OFF = 0, STALL_DECODE = 1, STALL_FETCH = 2 };
 
 /* What one instruction does, evaluated against the architectural state when it executes. */
 typedef struct {
@@ -98,6 +100,12 @@ static struct {
     fetched_t      buffered;         /* a redirect's target, fetched behind an old-epoch instruction kept in decode */
     int            hold_stale;       /* percent: decode waits on an old-epoch instruction while a redirect is pending */
     uint32_t       hold_rng;
+    int            stall_phase;      /* STALL_*: which of decode and fetch wait in this cycle */
+    int            stall_min_left;   /* STALL_DECODE: cycles before the pipe_empty count starts */
+    int            stall_empty_left; /* STALL_DECODE: pipe_empty cycles still to wait */
+    int            stall_fetch_left; /* fetch resumes this many cycles after decode */
+    int            stall_buffer_free; /* the buffered target may move to decode while fetch waits */
+    uint32_t       stall_rng;
     unsigned       exec_epoch;
     int            halted;
     int            pending;          /* a redirect whose target has not been fetched yet */
@@ -614,6 +622,34 @@ static int stale_waits(void)
     return (int)(state % 100u) < core.hold_stale;
 }
 
+/* The front-end stall's own generator, so that the program's memory latencies and the holds
+   stay those of a run without it. */
+static uint32_t stall_random(void)
+{
+    uint32_t state = core.stall_rng;
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    core.stall_rng = state;
+    return state;
+}
+
+/* The stall's phase for this cycle, from pipe_empty at its start: decode resumes in the
+   pipe_empty cycle the draw asked for, fetch the drawn number of cycles after it. */
+static void stall_advance(int pipe_empty)
+{
+    if (core.stall_phase == STALL_DECODE) {
+        if (core.stall_min_left > 0)
+            core.stall_min_left--;
+        else if (pipe_empty && core.stall_empty_left-- == 0)
+            core.stall_phase = STALL_FETCH;
+    }
+    if (core.stall_phase == STALL_FETCH && core.stall_fetch_left-- == 0)
+        core.stall_phase = STALL_OFF;
+}
+
+static int decode_stalled(void) { return core.stall_phase == STALL_DECODE; }
+
 static void note_completion(const slot_t *slot, cycle_info_t *info, tap_pins_t *pins)
 {
     info->completed = 1;
@@ -922,7 +958,7 @@ static void stage_execute_two(tap_pins_t *pins, cycle_info_t *info)
     }
     if (fire_duplicate_retire(pins, info))
         return;
-    if (core.halted || !core.fetched.valid || stale_waits())
+    if (core.halted || !core.fetched.valid || decode_stalled() || stale_waits())
         return;
     core_decode(core.fetched.instr, core.cfg.xlen, &dec);
     issue(&dec, pins);
@@ -937,7 +973,7 @@ static int deep_fill_holds(void)
     core_decoded_t dec;
     cycle_info_t none;
     if (!core.deep_fill || core.halted || !core.fetched.valid || dup_retire_due() || system_in_flight() ||
-        core.count >= INFLIGHT_LIMIT - 1)
+        decode_stalled() || core.count >= INFLIGHT_LIMIT - 1)
         return 0;
     memset(&none, 0, sizeof none);
     core_decode(core.fetched.instr, core.cfg.xlen, &dec);
@@ -988,7 +1024,7 @@ static void stage_decode_three(tap_pins_t *pins, cycle_info_t *info)
     core_decoded_t dec;
     int hazard, room, fault;
     if (core.halted || !core.fetched.valid || info->dup_fired || dup_retire_due() || system_in_flight() ||
-        stale_waits())
+        decode_stalled() || stale_waits())
         return;
     core_decode(core.fetched.instr, core.cfg.xlen, &dec);
     hazard = raw_hazard(&dec, info);
@@ -1025,17 +1061,21 @@ static void stage_decode_three(tap_pins_t *pins, cycle_info_t *info)
 }
 
 /* Fetch predicts PC + 4; a redirect's target is fetched REDIRECT_LAT cycles after it, and
-   until then fetch runs on sequentially with the old epoch. */
+   until then fetch runs on sequentially with the old epoch. A front-end stall holds the
+   sequential fetches (and, as drawn, the buffer), never a redirect's target fetch. */
 static void stage_fetch(tap_pins_t *pins)
 {
     int keep = 0;
+    int stalled = core.stall_phase != STALL_OFF;
     if (core.halted)
         return;
-    if (core.buffered.valid && !core.fetched.valid) {
+    if (core.buffered.valid && !core.fetched.valid && (!stalled || core.stall_buffer_free)) {
         core.fetched = core.buffered;
         core.buffered.valid = 0;
         return;
     }
+    if (stalled && !(core.pending && core.cycle == core.target_fetch_cycle))
+        return;
     if (core.pending && core.cycle == core.target_fetch_cycle) {
         /* The redirect fetch drops fetch's own old-epoch instruction that decode has not taken,
            or, in the front end that keeps it, fetches the target into the buffer behind it. */
@@ -1100,6 +1140,7 @@ void core_step(tap_pins_t *pins)
     core.untracked_at_start = core.untracked_mode;
     core.raw_paused_at_start = core.raw_paused;
     pins->pipe_empty = core.count == 0 && !core.pending;
+    stall_advance(pins->pipe_empty);
     if (core.cfg.stages == 2) {
         stage_execute_two(pins, &info);
     } else {
@@ -1286,6 +1327,9 @@ int core_init(const core_config_t *cfg, const char *elf_path)
     core.hold_rng = core.rng ^ 0x85ebca6bu;
     if (core.hold_rng == 0)
         core.hold_rng = 1;   /* xorshift's one fixed point */
+    core.stall_rng = core.rng ^ 0xc2b2ae35u;
+    if (core.stall_rng == 0)
+        core.stall_rng = 1;
     if (load_elf(elf_path) != 0) {
         free(core.mem);
         free(core.mem_image);
@@ -1341,6 +1385,20 @@ int core_armed_count(int place)
 
 void core_set_passes(int passes) { core.passes = passes < 1 ? 1 : passes; }
 void core_set_hold_stale(int percent) { core.hold_stale = percent < 0 ? 0 : percent > 100 ? 100 : percent; }
+
+void core_stall_front_end(int min_cycles)
+{
+    /* pipe_empty cycles before decode resumes (0: in the first), and the cycles fetch waits
+       after it (0: it fetches in the cycle of the first issue) */
+    static const int empty_waits[] = { 0, 0, 1, 2, 4, 9 };
+    static const int fetch_waits[] = { 0, 1, 2, 3, 5 };
+    core.stall_phase = STALL_DECODE;
+    core.stall_min_left = min_cycles < 0 ? 0 : min_cycles;
+    core.stall_empty_left = empty_waits[stall_random() % (sizeof empty_waits / sizeof empty_waits[0])];
+    core.stall_fetch_left = fetch_waits[stall_random() % (sizeof fetch_waits / sizeof fetch_waits[0])];
+    core.stall_buffer_free = (int)(stall_random() % 2u);
+}
+
 int  core_pass(void)             { return core.pass; }
 int  core_untracked(void)        { return core.untracked_mode; }
 int  core_raw_paused(void)       { return core.raw_paused; }

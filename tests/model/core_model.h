@@ -99,6 +99,13 @@ void     core_set_passes(int passes);
    redirect is pending; the old epoch drops it in execute, so it may issue at pipe_empty. 0 (off) is
    the default that core_init sets. */
 void     core_set_hold_stale(int percent);
+/* A front end that stalls around a monitor reset the testbench applies, as in a debug halt:
+   decode and fetch wait for at least min_cycles cycles and until the pipe has drained, decode
+   resumes in a drawn pipe_empty cycle (the first to the tenth), and fetch a drawn 0 to 5 cycles
+   after it; a target buffered behind an old-epoch instruction waits with fetch in half of the
+   stalls. A redirect's target is still fetched in its cycle; the draws come from a generator of
+   the model's own, seeded by the config's seed. */
+void     core_stall_front_end(int min_cycles);
 int      core_pass(void);                  /* the pass now running, from 0 */
 int      core_untracked(void);             /* a gap open or the fallback (STATUS.UNTRACKED) as the model follows it */
 int      core_raw_paused(void);            /* RAW paused (an overrun not yet drained), as the model follows it */

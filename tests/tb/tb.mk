@@ -351,20 +351,24 @@ $(foreach script,arm_reenable unknown_wb,$(eval $(call tb_test,small,script_$(sc
 
 # ---- the arming probe: fault-free programs with CTRL.ENABLE written 0 and then 1 and monitor
 # resets of 1 to 3 cycles at random points, half of them right after a taken redirect, while the
-# core runs; tb_arm_probe.sv fails the run on any violation pulse but those of the
-# specification's limitation after a monitor reset, and counts the arming events by their
-# first issue. At EPOCH_W 1 (REDIRECT_LAT 1), 3 and 4 (REDIRECT_LAT 3), each run arming at least
-# 20 times (release_large's three-stage core drains only at the end of its program, so it runs
-# the two-stage one); last, so that the seeds of the runs above stay. The runs named _hold have
-# the core model's decode hold an old-epoch instruction through the target fetch in half the
-# redirect-pending cycles (+hold_stale=50), so that it issues at pipe_empty, the case the
-# specification's arming rule is for; the others drop it at the target fetch.
-TB_ARM_PROBE_ARGS := +test=program +arm_probe +arm_toggles=40 +arm_resets
+# core runs; around three in four of the resets the core's front end stalls as in a debug halt
+# (+reset_stall=75: decode and fetch wait through the reset and until the pipe has drained, then
+# resume at drawn offsets), so that the first issue after the reset often comes with no fetch
+# captured since it, the specification's undecided path. tb_arm_probe.sv fails the run on any
+# violation pulse, counts the arming events by their first issue and the undecided paths by
+# their first evidence. At EPOCH_W 1 (REDIRECT_LAT 1), 3 and 4 (REDIRECT_LAT 3), each run arming
+# at least 20 times with at least 5 undecided paths (release_large's three-stage core drains only
+# at the end of its program, so it runs the two-stage one); last, so that the seeds of the runs
+# above stay. The runs named _hold have the core model's decode hold an old-epoch instruction
+# through the target fetch in half the redirect-pending cycles (+hold_stale=50), so that it
+# issues at pipe_empty, the case the specification's arming rule is for; the others drop it at
+# the target fetch.
+TB_ARM_PROBE_ARGS := +test=program +arm_probe +arm_toggles=40 +arm_resets +reset_stall=75
 TB_ARM_HOLD := 50
 # $(call tb_arm_probe,config,xlen,program,passes,stages,mem_lat,hold percent or empty)
 tb_arm_probe = $(call tb_test,$(1),arm_probe_$(3)_s$(5)$(if $(7),_hold),$(CASES_OUT)/$(2)/$(3).elf,$(TB_ARM_PROBE_ARGS) \
-  +arm_probe_min=20 +passes=$(4) +stages=$(5) +mem_lat=$(6) $(if $(7),+hold_stale=$(7)) +seed=$(words $(TEST_RESULTS)) \
-  +tready=$(call tb_pick,x $(TEST_RESULTS),$(TB_TREADY)))
+  +arm_probe_min=20 +arm_probe_undecided_min=5 +passes=$(4) +stages=$(5) +mem_lat=$(6) $(if $(7),+hold_stale=$(7)) \
+  +seed=$(words $(TEST_RESULTS)) +tready=$(call tb_pick,x $(TEST_RESULTS),$(TB_TREADY)))
 $(foreach stages,2 3,\
   $(eval $(call tb_arm_probe,default,rv32,branch_loops,2,$(stages),3,$(if $(filter 2,$(stages)),$(TB_ARM_HOLD)))) \
   $(eval $(call tb_arm_probe,default,rv32,random_2,12,$(stages),2,$(if $(filter 3,$(stages)),$(TB_ARM_HOLD)))) \
@@ -398,11 +402,13 @@ TB_ARM_SWEEP := $(filter-out $(TB_ARM_SAVED),$(TEST_RESULTS))
 TEST_RESULTS := $(TB_ARM_SAVED)
 
 # $(call tb_arm_totals,label,results): the sum of the probe's counts over the runs' logs
-tb_arm_totals = grep -h "^arm probe: \(arming\|old-epoch\)" $(subst $(RESULTS)/,$(LOGS)/,$(2:.result=.log)) | \
+tb_arm_totals = grep -h "^arm probe: \(arming\|old-epoch\|undecided\)" $(subst $(RESULTS)/,$(LOGS)/,$(2:.result=.log)) | \
 	  tr -c '0-9\n' ' ' | \
-	  awk 'NF == 7 { a += $$1; r += $$2; d += $$3; f += $$5; } NF == 5 { o += $$1; od += $$2; k += $$3; e += $$4; x += $$5; } \
-	  END { printf "$(1): %d runs, arming events %d (%d after a monitor reset, %d near a redirect), first issues %d; old-epoch first issues %d (%d near a redirect); known limitation %d (%d pulses excused); false violations %d\n", \
-	    $(words $(2)), a, r, d, f, o, od, k, e, x }'
+	  awk 'NF == 7 { a += $$1; r += $$2; d += $$3; f += $$5; i += $$6; x += $$7; } \
+	  NF == 5 { o += $$1; od += $$2; v += $$3; s += $$4; u += $$5; } \
+	  NF == 8 { p += $$1; po += $$2; e1 += $$3; e2 += $$4; e3 += $$5; e4 += $$6; e5 += $$7; e6 += $$8; } \
+	  END { printf "$(1): %d runs, arming events %d (%d after a monitor reset, %d near a redirect), first issues %d (%d in the arming cycle, %d of another epoch than the fetch side); old-epoch first issues %d (%d near a redirect); undecided paths %d (%d of an old epoch), first evidence: a fetch in the first issue'"'"'s cycle %d, a later fetch %d, a younger issue of another epoch %d, a kill %d, a right-path redirect %d, none %d; false violations %d in %d sessions (%d with an undecided path)\n", \
+	    $(words $(2)), a, r, d, f, i, x, o, od, p, po, e1, e2, e3, e4, e5, e6, v, s, u }'
 .PHONY: tb-arming-probe
 tb-arming-probe: $(TB_ARM_SWEEP)
 	@cat $(TB_ARM_SWEEP) | sort | uniq -c; \

@@ -1,8 +1,7 @@
 // Arming probe, bound into the top-level testbench: on a fault-free run every violation pulse is
-// false, whatever the reference predicts, except in the session of the limitation the
-// specification's Arming section leaves (a first issue of an old epoch with no fetch captured
-// since the monitor reset, taken as right-path), which is detected, counted and reported. It
-// also counts the arming events by their first issue. On with +arm_probe.
+// false, whatever the reference predicts, and fails the run. It counts the arming events by their
+// first issue and, for a first issue with no fetch captured since the monitor reset (the
+// specification's undecided path), the first evidence on the pins after it. On with +arm_probe.
 
 module tb_arm_probe #(
     parameter int XLEN         = 32,
@@ -31,6 +30,19 @@ module tb_arm_probe #(
   // a session armed this many cycles after a taken redirect arms while the front end refills
   localparam int REFILL_SPAN = REDIRECT_LAT + 4;
 
+  // the first evidence after a first issue on an undecided path, in the order of the rows of
+  // the specification's table (a right-path redirect's cycle has no row: the redirect decides)
+  typedef enum int {
+    EV_NONE,
+    EV_FETCH_OWN,    // a fetch in the first issue's own cycle
+    EV_FETCH_LATER,
+    EV_YOUNGER,      // an issue whose epoch differs from the first issue's
+    EV_KILL,
+    EV_REDIRECT,     // a right-path redirect
+    EV_SESSION_END,  // none before the session ended
+    EV_COUNT
+  } evidence_t;
+
   typedef struct {
     int unsigned id;
     longint cycle;
@@ -42,11 +54,11 @@ module tb_arm_probe #(
     bit [EPOCH_W-1:0] fetch_epoch;
     bit in_arming_cycle;
     bit near_redirect;  // armed within REFILL_SPAN cycles of a taken redirect
-    bit first_since_reset;  // the session is the first since the monitor reset
-    bit [7:0] excused_classes;
+    evidence_t evidence;  // the undecided path's first evidence (EV_NONE while there is none)
+    longint evidence_cycle;
+    bit [7:0] false_classes;
     bit resolved;
     bit old_epoch;  // the core drops it: it completes with kill
-    bit excused;
   } first_issue_t;
 
   typedef struct {
@@ -75,6 +87,9 @@ module tb_arm_probe #(
   bit [EPOCH_W-1:0] cap_issue_epoch;
   bit cap_fetch_valid;
   bit [EPOCH_W-1:0] cap_fetch_epoch;
+  bit cap_exec_fire;
+  bit cap_exec_kill;
+  bit cap_exec_redirect;
   // the fetch side since the monitor's reset
   bit fetch_seen;
   bit [EPOCH_W-1:0] fetch_epoch;
@@ -83,18 +98,20 @@ module tb_arm_probe #(
   bit awaiting_first;
   longint arm_cycle;
   bit arm_near_redirect;
-  bit arm_first_since_reset;
   int unresolved[$];  // sessions whose first issue has not completed yet
   int prev_cycle_session;  // the session of the previous capture cycle, -1 for none
   bit armed_since_reset;
   longint last_redirect;
+  // the session whose undecided path has had no evidence yet, -1 for none
+  int watched;
   first_issue_t first[int];
   violation_t pending[$];
   // figures
   longint arms, arms_after_reset, arms_after_redirect, first_issues, first_in_arming_cycle;
-  longint first_old, first_old_after_redirect, first_epoch_differs, known_cases, excused_pulses;
-  longint false_pulses;
-  int min_arms;
+  longint first_old, first_old_after_redirect, first_epoch_differs;
+  longint undecided, undecided_old, evidence_count[EV_COUNT];
+  longint false_pulses, false_sessions, false_undecided_sessions, false_reported;
+  int min_arms, min_undecided;
 
   initial begin
     enabled = $test$plusargs("arm_probe");
@@ -106,6 +123,9 @@ module tb_arm_probe #(
     foreach (ring_valid[k]) ring_valid[k] = 0;
     cap_issue_valid = 0;
     cap_fetch_valid = 0;
+    cap_exec_fire = 0;
+    cap_exec_kill = 0;
+    cap_exec_redirect = 0;
     fetch_seen = 0;
     session = 0;
     awaiting_first = 0;
@@ -114,7 +134,7 @@ module tb_arm_probe #(
     last_redirect = -1000;
     arm_cycle = 0;
     arm_near_redirect = 0;
-    arm_first_since_reset = 0;
+    watched = -1;
     arms = 0;
     arms_after_reset = 0;
     arms_after_redirect = 0;
@@ -123,9 +143,13 @@ module tb_arm_probe #(
     first_old = 0;
     first_old_after_redirect = 0;
     first_epoch_differs = 0;
-    known_cases = 0;
-    excused_pulses = 0;
+    undecided = 0;
+    undecided_old = 0;
+    foreach (evidence_count[k]) evidence_count[k] = 0;
     false_pulses = 0;
+    false_sessions = 0;
+    false_undecided_sessions = 0;
+    false_reported = 0;
   end
 
   function automatic string class_names(input bit [7:0] vec);
@@ -144,59 +168,93 @@ module tb_arm_probe #(
     return (text == "") ? "none" : text;
   endfunction
 
-  // A pulse is false unless its session's first issue is the specification's limitation.
+  function automatic string evidence_name(input evidence_t e);
+    case (e)
+      EV_FETCH_OWN: return "a fetch in its own cycle";
+      EV_FETCH_LATER: return "a later fetch";
+      EV_YOUNGER: return "a younger issue of another epoch";
+      EV_KILL: return "a kill";
+      EV_REDIRECT: return "a right-path redirect";
+      EV_SESSION_END: return "none before the session ended";
+      default: return "none yet";
+    endcase
+  endfunction
+
+  function automatic string undecided_text(input first_issue_t f);
+    string text = "undecided path: no fetch captured since the reset; first evidence ";
+    if (f.evidence == EV_NONE) return {text, "none yet"};
+    return {text, $sformatf("%s at cycle %0d", evidence_name(f.evidence), f.evidence_cycle)};
+  endfunction
+
+  // Every pulse of a fault-free run is false: counted, the first ones reported with their
+  // session's first issue, and the run fails at its end.
   function automatic void judge(input violation_t v);
-    if (v.session >= 0 && first.exists(v.session) && first[v.session].excused) begin
-      excused_pulses++;
-      first[v.session].excused_classes |= v.classes;
-      return;
-    end
+    bit known = v.session >= 0 && first.exists(v.session);
     false_pulses++;
-    if (v.session >= 0 && first.exists(v.session)) begin
+    if (known) begin
+      if (first[v.session].false_classes == 0) begin
+        false_sessions++;
+        if (!first[v.session].fetch_seen) false_undecided_sessions++;
+      end
+      first[v.session].false_classes |= v.classes;
+    end
+    false_reported++;
+    if (false_reported > longint'(REPORT_LIMIT)) return;
+    if (known) begin
       first_issue_t f = first[v.session];
+      string path = f.old_epoch ? "old epoch, killed" : "right path";
+      string side = f.fetch_seen ? $sformatf("fetch epoch %0d", f.fetch_epoch) : undecided_text(f);
       $display(
-          "arm probe: FALSE violation %s raised in capture cycle %0d (monitor cycle %0d), session %0d armed at cycle %0d; first issue pc %h epoch %0d at cycle %0d (%s, fetch epoch %0d%s)",
+          "arm probe: FALSE violation %s raised in capture cycle %0d (monitor cycle %0d), session %0d armed at cycle %0d; first issue pc %h epoch %0d at cycle %0d (%s, %s)",
           class_names(v.classes), v.cycle, v.mon_cycle, v.session, f.arm_cycle, f.pc, f.epoch,
-          f.cycle, f.old_epoch ? "old epoch, killed" : "right path", f.fetch_epoch,
-          f.fetch_seen ? "" : ", no fetch captured since the reset");
+          f.cycle, path, side);
     end else begin
       $display(
           "arm probe: FALSE violation %s raised in capture cycle %0d (monitor cycle %0d), session %0d before its first issue",
           class_names(v.classes), v.cycle, v.mon_cycle, v.session);
     end
-    $fatal(1, "arm probe: a fault-free run raised a violation");
   endfunction
 
-  // The core completed a session's first issue: its path is known, and so is the excuse.
+  // a session with false violations after a first issue on an undecided path
+  function automatic void report_session(input int s);
+    string path = first[s].old_epoch ? "old epoch" : "right path";
+    $display("arm probe: session %0d (first issue at cycle %0d, %s, %s) raised %s", s,
+             first[s].cycle, path, undecided_text(first[s]), class_names(first[s].false_classes));
+  endfunction
+
+  // The core completed a session's first issue: its path is known, and its pulses are judged.
   function automatic void resolve(input int s, input bit killed);
     violation_t keep[$];
-    first[s].resolved = 1;
+    first[s].resolved  = 1;
     first[s].old_epoch = killed;
-    // the limitation, exactly: the first session after a monitor reset, whose first issue, at
-    // the first pipe_empty (the arming cycle) with no fetch captured since the reset, is of an
-    // old epoch
-    first[s].excused = killed && !first[s].fetch_seen && first[s].in_arming_cycle &&
-        first[s].first_since_reset;
     if (killed) begin
       first_old++;
       if (first[s].near_redirect) first_old_after_redirect++;
-    end
-    if (first[s].excused) begin
-      known_cases++;
-      if (known_cases <= longint'(REPORT_LIMIT))
-        $display(
-            "arm probe: known limitation at cycle %0d (monitor cycle %0d): first issue pc %h of old epoch %0d with no fetch captured since the monitor reset, taken as right-path",
-            first[s].cycle,
-            first[s].mon_cycle,
-            first[s].pc,
-            first[s].epoch
-        );
+      if (!first[s].fetch_seen) undecided_old++;
     end
     foreach (pending[k]) begin
       if (pending[k].session == s) judge(pending[k]);
       else keep.push_back(pending[k]);
     end
     pending = keep;
+  endfunction
+
+  function automatic void settle(input evidence_t e);
+    first[watched].evidence = e;
+    first[watched].evidence_cycle = cycle;
+    evidence_count[e]++;
+    watched = -1;
+  endfunction
+
+  // One capture cycle of an undecided path with no evidence yet, the first issue's own included:
+  // the first evidence of the cycle in the order of the specification's table.
+  function automatic void watch_cycle(input bit first_issue_cycle);
+    if (cap_exec_fire && cap_exec_redirect && !cap_exec_kill) settle(EV_REDIRECT);
+    else if (cap_fetch_valid) settle(first_issue_cycle ? EV_FETCH_OWN : EV_FETCH_LATER);
+    else if (cap_issue_valid && !first_issue_cycle && cap_issue_epoch != first[watched].epoch)
+      settle(EV_YOUNGER);
+    // before any evidence no entry is marked wrong-path, so every kill is of an unmarked one
+    else if (cap_exec_fire && cap_exec_kill) settle(EV_KILL);
   endfunction
 
   always @(posedge clk) begin
@@ -220,6 +278,7 @@ module tb_arm_probe #(
         fetch_seen = 0;
         awaiting_first = 0;
         armed_since_reset = 0;
+        if (watched >= 0) settle(EV_SESSION_END);
       end else begin
         if (cap_decode_fire !== cap_issue_valid)
           $fatal(
@@ -232,14 +291,18 @@ module tb_arm_probe #(
           arms++;
           if (!armed_since_reset) arms_after_reset++;
           arm_near_redirect = cycle - last_redirect <= longint'(REFILL_SPAN);
-          arm_first_since_reset = !armed_since_reset;
           if (arm_near_redirect) arms_after_redirect++;
           armed_since_reset = 1;
           awaiting_first = 1;
           arm_cycle = cycle;
         end
-        if (check_active === 1'b1) this_session = session;
-        else awaiting_first = 0;
+        if (check_active === 1'b1) begin
+          this_session = session;
+        end else begin
+          awaiting_first = 0;
+          if (watched >= 0) settle(EV_SESSION_END);
+        end
+        if (watched >= 0) watch_cycle(0);
         if (awaiting_first && cap_issue_valid) begin
           automatic first_issue_t f;
           automatic int slot = int'(cap_issue_id % RING);
@@ -253,16 +316,21 @@ module tb_arm_probe #(
           f.fetch_epoch = fetch_epoch;
           f.in_arming_cycle = arm_start;
           f.near_redirect = arm_near_redirect;
-          f.first_since_reset = arm_first_since_reset;
-          f.excused_classes = 0;
+          f.evidence = EV_NONE;
+          f.evidence_cycle = -1;
+          f.false_classes = 0;
           f.resolved = 0;
           f.old_epoch = 0;
-          f.excused = 0;
           first[session] = f;
           awaiting_first = 0;
           first_issues++;
           if (arm_start) first_in_arming_cycle++;
           if (fetch_seen && fetch_epoch != cap_issue_epoch) first_epoch_differs++;
+          if (!fetch_seen) begin
+            undecided++;
+            watched = session;
+            watch_cycle(1);
+          end
           if (ring_valid[slot] && ring_id[slot] == cap_issue_id) resolve(session, ring_kill[slot]);
           else unresolved.push_back(session);
         end
@@ -299,6 +367,9 @@ module tb_arm_probe #(
       cap_issue_epoch = tap_decode_epoch;
       cap_fetch_valid = rst_n && tap_fetch_valid;
       cap_fetch_epoch = tap_fetch_epoch;
+      cap_exec_fire = rst_n && tap_exec_fire;
+      cap_exec_kill = tap_exec_kill;
+      cap_exec_redirect = tap_exec_redirect;
       mon_cycle = rst_n ? mon_cycle + 1 : 0;
       cycle++;
     end
@@ -307,26 +378,35 @@ module tb_arm_probe #(
   final
     if (enabled) begin
       foreach (pending[k]) judge(pending[k]);
-      foreach (first[s])
-      if (first[s].excused)
-        $display(
-            "arm probe: known limitation, session %0d (first issue at cycle %0d): excused %s",
-            s,
-            first[s].cycle,
-            class_names(
-                first[s].excused_classes
-            )
-        );
+      if (watched >= 0) settle(EV_SESSION_END);
+      foreach (first[s]) if (first[s].false_classes != 0 && !first[s].fetch_seen) report_session(s);
       $display(
           "arm probe: arming events %0d (%0d first after a monitor reset, %0d within %0d cycles of a taken redirect); first issues %0d (%0d in the arming cycle, %0d of another epoch than the captured fetch side)",
           arms, arms_after_reset, arms_after_redirect, REFILL_SPAN, first_issues,
           first_in_arming_cycle, first_epoch_differs);
       $display(
-          "arm probe: old-epoch first issues %0d (%0d armed after a redirect); known limitation %0d (%0d pulses excused); false violations %0d",
-          first_old, first_old_after_redirect, known_cases, excused_pulses, false_pulses);
+          "arm probe: old-epoch first issues %0d (%0d armed after a redirect); false violations %0d in %0d sessions (%0d with an undecided path)",
+          first_old, first_old_after_redirect, false_pulses, false_sessions,
+          false_undecided_sessions);
+      $display(
+          "arm probe: undecided paths %0d (%0d of an old epoch); first evidence: a fetch in the first issue's cycle %0d, a later fetch %0d, a younger issue of another epoch %0d, a kill %0d, a right-path redirect %0d, none before the session's end %0d",
+          undecided, undecided_old, evidence_count[EV_FETCH_OWN], evidence_count[EV_FETCH_LATER],
+          evidence_count[EV_YOUNGER], evidence_count[EV_KILL], evidence_count[EV_REDIRECT],
+          evidence_count[EV_SESSION_END]);
+      if (false_pulses > 0)
+        $fatal(1, "arm probe: a fault-free run raised %0d violation pulses", false_pulses);
       // +arm_probe_min=N: a run that armed fewer times probed too little
       if ($value$plusargs("arm_probe_min=%d", min_arms) && arms < longint'(min_arms))
         $fatal(1, "arm probe: %0d arming events, fewer than the %0d asked for", arms, min_arms);
+      // +arm_probe_undecided_min=N: as many first issues with no fetch captured since the reset
+      if (!$value$plusargs("arm_probe_undecided_min=%d", min_undecided)) min_undecided = 0;
+      if (undecided < longint'(min_undecided))
+        $fatal(
+            1,
+            "arm probe: %0d undecided paths, fewer than the %0d asked for",
+            undecided,
+            min_undecided
+        );
     end
 
 endmodule

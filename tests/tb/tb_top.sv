@@ -113,6 +113,9 @@ module tb_top #(
   // percent of the redirect-pending cycles in which decode holds an old-epoch instruction, kept
   // through the target fetch, so that it issues at pipe_empty (+hold_stale=N, 0 by default)
   import "DPI-C" function void core_set_hold_stale(input int percent);
+  // the core's front end stalls around a monitor reset, as in a debug halt: decode and fetch
+  // wait through the reset and until the pipe has drained, then resume at drawn offsets
+  import "DPI-C" function void core_stall_front_end(input int min_cycles);
 
   // ------------------------------------------------------------------ constants
   localparam int SRC_IDLE = 0, SRC_CORE = 1, SRC_SCRIPT = 2;
@@ -291,6 +294,8 @@ module tb_top #(
   int program_passes;
   int hold_stale_percent;
   bit arm_resets;
+  int reset_stall_percent;  // of the monitor resets, those with a front-end stall (+reset_stall=N)
+  longint arm_reset_stalls;
   longint arm_toggles;
   longint arm_toggles_at_redirect;
   longint arm_resets_done;
@@ -1307,6 +1312,11 @@ module tb_top #(
       wait_bus_idle();
       if (at_redirect) wait_taken_redirect(2000);
       reset_left = rnd_range(1, 3);
+      // the stall starts with the reset, so that no fetch follows it before the first issue
+      if (reset_stall_percent > 0 && int'(rnd() % 100) < reset_stall_percent) begin
+        core_stall_front_end(reset_left);
+        arm_reset_stalls++;
+      end
       wait_cycles(reset_left + 1);
       bus_pause = 0;
       arm_resets_done++;
@@ -1458,11 +1468,12 @@ module tb_top #(
         trig_pulses, cross_triggers, dut_triggers, ts_glitches, ts_clears_kept);
     if (arm_toggle_gap > 0)
       $display(
-          "figures: enable toggles %0d (%0d at a redirect), monitor resets %0d (%0d at a redirect)",
+          "figures: enable toggles %0d (%0d at a redirect), monitor resets %0d (%0d at a redirect, %0d with a front-end stall)",
           arm_toggles,
           arm_toggles_at_redirect,
           arm_resets_done,
-          arm_resets_at_redirect
+          arm_resets_at_redirect,
+          arm_reset_stalls
       );
   endtask
 
@@ -2218,6 +2229,9 @@ module tb_top #(
     if (!$value$plusargs("fuzz_cycles=%d", fuzz_cycles)) fuzz_cycles = 0;
     if (!$value$plusargs("arm_toggles=%d", arm_toggle_gap)) arm_toggle_gap = 0;
     arm_resets = $test$plusargs("arm_resets");
+    if (!$value$plusargs("reset_stall=%d", reset_stall_percent) || elf_path == "")
+      reset_stall_percent = 0;
+    arm_reset_stalls = 0;
     arm_toggles = 0;
     arm_toggles_at_redirect = 0;
     arm_resets_done = 0;
@@ -2267,6 +2281,10 @@ module tb_top #(
       $display("core: decode holds old-epoch instructions in %0d%% of the redirect-pending cycles",
                hold_stale_percent);
     end
+    if (reset_stall_percent > 0)
+      $display(
+          "core: the front end stalls around %0d%% of the monitor resets", reset_stall_percent
+      );
     $display(
         "test %s: elf '%s' script '%s' stages %0d mem_lat %0d seed %0d tready %s faults '%s' random %0d",
         test_name, elf_path, script_name, core_stages, mem_latency, seed, tready_name, fault_spec,
