@@ -125,7 +125,10 @@ that measured them.
 - Arming and unknown instructions (the specification's "Arming" and "Violation classes"):
   the first issue of a session takes the epoch of the latest fetch captured before it
   (the fetch side is on the right path at pipe_empty, while an instruction fetched before
-  the last redirect may still wait to issue) and is judged against it; a register write in
+  the last redirect may still wait to issue) and is judged against it; with no fetch
+  captured since reset the path is undecided until a fetch or a right-path redirect
+  decides it, a younger issue of another epoch or a kill moving the epoch meanwhile and
+  marking every stored entry wrong-path; a register write in
   the completion of an instruction outside the decoded subset (a CSR read, an M-extension
   result) is accepted, not ORPHAN.
 - New in 1.1 (the specification's sections "The shadow scoreboard" and "Arming"):
@@ -160,15 +163,23 @@ that measured them.
   the cross-trigger alone, with a violation, while FROZEN and disabled; arming next to an
   old-epoch instruction waiting to issue, after a re-enable and after a monitor reset, and
   CSR and M-extension writebacks on the right and the wrong path (`tb/*/script_arm_*`,
-  `tb/*/script_unknown_wb`); an arming probe (`tb/*/arm_probe_*`; 170 more runs over
-  every program, both pipelines and EPOCH_W 1 to 4 in `make tb-arming-probe`): fault-free
-  programs with CTRL.ENABLE written 0 then 1 and monitor resets at random points, half
-  right after a taken redirect, where any violation pulse fails the run except the listed
-  limitation after a monitor reset (counted); half the runs use the core model's
-  `hold_stale` front end, which keeps an old-epoch instruction waiting in decode across
-  the redirect fetch so that it issues at pipe_empty (in `make tb-arming-probe`: 10,677
-  arming events, 1,737 with an old-epoch first issue, 213 cases of the limitation, no
-  false violation); and for 1.1,
+  `tb/*/script_unknown_wb`); a monitor reset while the front end waits behind a taken
+  branch, the old-epoch instruction issuing first after 0, 2 and 9 idle pipe_empty cycles
+  (`tb/*/script_arm_stall_*`), the undecided path resynchronised by a younger issue and
+  by a kill, decided by a right-path redirect, and a stale write after it is decided
+  (`tb/*/script_arm_undecided_*`); an arming probe (`tb/*/arm_probe_*`; 170 more runs
+  over every program, both pipelines and EPOCH_W 1 to 4 in `make tb-arming-probe`):
+  fault-free programs with CTRL.ENABLE written 0 then 1 and monitor resets at random
+  points, half right after a taken redirect, where any violation pulse fails the run;
+  around three in four resets stall the core model's front end as a debug halt does, so
+  that the first issue often comes with no fetch captured since the reset, and half the
+  runs use its `hold_stale` front end, which keeps an old-epoch instruction waiting in
+  decode across the redirect fetch so that it issues at pipe_empty (in `make
+  tb-arming-probe`: 11,269 arming events, 2,200 with an old-epoch first issue, 2,641
+  undecided paths, 678 of them with an old-epoch first issue; first evidence a fetch in
+  the first issue's cycle 580, a later fetch 1,109, a younger issue 103, a kill 444, a
+  right-path redirect 364, none before the session's end 41; no false violation); and
+  for 1.1,
   checks on spare-slot entries (lost and orphan writeback, wrong static target, stale
   register and memory writes, repeated overruns), exhaustion into the gap, tracking
   resumed behind a gap, the fallback, the gap at the head with a store, and violations of
@@ -237,22 +248,23 @@ that measured them.
 
   | config | top | cells | area (um^2) | slow raw | slow buffered | fast raw | fast buffered |
   | --- | --- | --- | --- | --- | --- | --- | --- |
-  | default | apron_trace | 14,912 | 184,737 | +0.685 | +6.728 | +7.242 | +7.242 |
-  | largest | apron_trace | 33,520 | 465,572 | -6.953 | +5.630 | +7.000 | +7.242 |
+  | default | apron_trace | 14,946 | 183,911 | -0.742 | +6.728 | +7.242 | +7.242 |
+  | largest | apron_trace | 33,368 | 464,691 | -7.404 | +5.616 | +6.991 | +7.242 |
   | funnel_default | apron_funnel | 9,340 | 127,272 | +0.814 | +6.515 | +8.419 | +10.641 |
   | watch_default | apron_watch | 9,602 | 77,064 | +6.728 | +6.728 | +7.242 | +7.242 |
   | axi_check_largest | apron_axi_check | 50,839 | 395,021 | +5.153 | +5.153 | +7.242 | +7.242 |
   | jtag_default | apron_jtag | 2,928 | 30,601 | +10.111 | +10.111 | +11.745 | +11.745 |
   | lockstep_default | apron_lockstep | 6,676 | 64,610 | +6.439 | +6.439 | +7.207 | +7.207 |
 
-  (`make synth FLOW_CONFIGS="..."`: axi_check_largest and jtag_default on this tree;
-  default and largest on the same RTL of the monitor; the funnel, watch and lockstep rows
+  (`make synth FLOW_CONFIGS="..."`: default, largest, axi_check_largest and jtag_default
+  on this tree; the funnel, watch and lockstep rows
   on the same RTL of those blocks before the constraints gained their minimum delays,
   which change no setup figure; the largest
   monitor set is SB_SIZE 8 with
   SB_SPARE 8 at XLEN 64, the AXI4 checker's largest ADDR_W 64, DATA_W 128, ID_W 8 and 16
-  writes and reads.) The raw figures below +1 ns are single unbuffered enable nets (257
-  loads in the largest's FIFO, 128 on the default's stream-slice enable from
+  writes and reads.) The raw figures below +1 ns (negative for both monitor rows) are
+  single unbuffered enable nets (257 loads in the largest's FIFO, 128 on the default's
+  stream-slice enable from
   `m_axis_tready`), which buffering clears; +6.728 and +7.242 are flop-to-port paths into
   the 0.70 output budget of `trigger`, `trig_out` and `trig_pulse`. The worst buffered
   paths are the AXI4 checker's write-tracker position into the first-error capture and
@@ -264,8 +276,11 @@ that measured them.
 - Layout (`make pnr`, sky130hd, one 25 ns clock; constraints `flow/<top>.sdc`, every port
   with a maximum and a minimum delay; no false or multicycle path in the single-clock
   blocks; sign-off takes the worst slack over every path group at each corner): `make pnr
-  NUM_CORES=3` of the four configurations on this tree's RTL, constraints and flow
-  settings, four at once on six cores (funnel 1 h 51 min, watch unit 1 h 55 min, default
+  NUM_CORES=3` of the four configurations (the default and largest rows, and their
+  gate-level runs below, on the monitor's RTL before the undecided-path arming of
+  `apron_epoch_check` and `apron_scoreboard`, not yet laid out on this tree; the funnel
+  and watch rows on this tree's RTL), constraints and flow settings, four at once on six
+  cores (funnel 1 h 51 min, watch unit 1 h 55 min, default
   2 h 11 min, largest 3 h 30 min); each: every net routed, 0 router DRC violations, no
   negative setup or hold slack at either corner, no slew, capacitance or fanout violation:
 
@@ -486,13 +501,14 @@ is listed today.
   with the time-outs off) before it tracks again; the specification lists what a quiet
   run can misjudge (a response later than 256 quiet cycles with the time-outs off, a write
   whose data led its address across the reset, a W burst paused for a whole quiet run).
-- After a monitor reset, until the first fetch is captured, the first issue can only take
-  its own decode epoch: an old-epoch instruction issuing at the first pipe_empty with no
-  fetch captured since the reset is taken as right-path, and the rest of that session is
-  judged against the old epoch: its right-path completions raise PCSEQ, STALE_REG and
-  STALE_MEM until the next disable or monitor reset (213 such sessions in the 10,677
-  arming events of `make tb-arming-probe`, whose core holds old-epoch instructions in
-  decode on purpose).
+- After a monitor reset with no fetch captured since, the undecided path trusts the
+  core's kill until the fetch side decides (the specification's "Arming"): a right-path
+  instruction killed in that window raises no PCSEQ and moves the epoch to the wrong side
+  until the next fetch, and a wrong-path one completed without kill before any fetch or
+  younger issue of another epoch is taken as right-path. On a correct core the rule is
+  exact by the specification's reasoning (no false violation in the 2,641 undecided paths
+  of `make tb-arming-probe`); only a faulty core's first instructions after such a reset
+  can be misjudged.
 - The core model executes RV32I and RV64I only (an unknown encoding on the right path
   stops it), so CSR and M-extension writebacks are tested by directed scripts
   (`tb/*/script_unknown_wb`), not in random programs or the arming probe.
