@@ -334,23 +334,26 @@ first program with no software. Transitions happen at the end of a cycle.
   expected PC; it is not itself checked for sequence.
 * **Undecided path.** When no fetch has been captured since reset (a monitor reset while
   the core's front end waits, as in a debug halt), the path is *undecided* from the first
-  issue's cycle until the fetch side or a right-path redirect decides it. The *working
-  epoch* is the first issue's own decode epoch in its cycle, and the monitor epoch
-  register after it. In each undecided cycle, the first issue's own included, that has no
-  execute fire with a redirect and without kill (whose same-cycle fetch may be its
-  target), the first row that applies sets the epoch in force (in an undecided cycle with
-  such a redirect it is the working epoch):
+  issue's cycle until the fetch side or a right-path redirect decides it, or the session
+  ends (reset, or a cycle that is not checking-active). The *working epoch* is the first
+  issue's own decode epoch in its cycle, and the monitor epoch register after it. In each
+  undecided cycle, the first issue's own included, that has no execute fire with a
+  redirect and without kill (whose same-cycle fetch may be its target), the first row
+  that applies sets the epoch in force (in an undecided cycle with such a redirect it is
+  the working epoch). The second and third rows apply only until the path is
+  *resynchronised*, that is until the first cycle in which one of them moved the epoch:
 
-  ==========================================  ===================  ===============
+  ==========================================  ===================  =================
   evidence in the cycle                       epoch in force       path after
-  ==========================================  ===================  ===============
+  ==========================================  ===================  =================
   a captured fetch                            the fetch's epoch    decided
-  an issue whose decode epoch differs from    that decode epoch    undecided
-  the working epoch
-  a killed completion of an entry not marked  working epoch + 1    undecided
-  wrong-path (``comp_unmarked``)
-  none of these                               the working epoch    undecided
-  ==========================================  ===================  ===============
+  an issue whose decode epoch differs from    that decode epoch    resynchronised
+  the working epoch (not yet resynchronised)
+  a killed completion of an entry not marked  working epoch + 1    resynchronised
+  wrong-path (``comp_unmarked``; not yet
+  resynchronised)
+  none of these                               the working epoch    unchanged
+  ==========================================  ===================  =================
 
   When the epoch in force differs from the working epoch (``path_resync``), every stored
   entry, the one completing in the cycle and the spare slots included, becomes
@@ -359,13 +362,17 @@ first program with no software. Transitions happen at the end of a cycle.
   moves the epoch to the working epoch + 1. The rows follow from the order in which a
   correct core issues at pipe_empty: zero or more instructions of the epoch before the
   last redirect, then instructions of the right epoch, which is that epoch + 1; only
-  wrong-path instructions are killed. While the path is undecided every stored entry not
-  marked wrong-path therefore has the working epoch, and a fetch, a younger issue of
-  another epoch or a kill marks all of them at once. On a faulty core the table can
-  misjudge: a right-path instruction killed while the path is undecided raises no PCSEQ
-  and moves the epoch to the wrong side until the next fetch, and a wrong-path
-  instruction completed without kill before any fetch or younger issue is taken as
-  right-path.
+  wrong-path instructions are killed. Until the path is resynchronised every stored entry
+  not marked wrong-path has the working epoch, which is either the old epoch or the right
+  one: a younger issue of another epoch then carries the right epoch, and a kill shows
+  that the working epoch is the old one, so either marks all of them at once. From then
+  on the epoch in force is the right one, and an old-epoch instruction still waiting
+  behind (a correct core may hold several) is judged wrong-path against it; only the
+  fetch side can still move it. On a faulty core the table can misjudge: a right-path
+  instruction killed before the path is resynchronised raises no PCSEQ and moves the
+  epoch to the wrong side until the next fetch (the entries then in flight stay
+  wrong-path), and a wrong-path instruction completed without kill before any evidence
+  is taken as right-path.
 * **Disable.** CTRL.ENABLE = 0 moves any state to OFF at the end of the cycle. A cycle in
   which the state is ARMED (or FROZEN) is tracing-active (or checking-active) even if
   ENABLE has just been cleared. If the state was ARMED the session ends: the first cycle
@@ -1022,8 +1029,9 @@ gap), ``gap_count_reg``, ``fallback_reg``, ``raw_paused_reg``, ``inflight_reg``.
 ``old_wrong``, ``cap_fetch_valid``, ``cap_fetch_epoch``. It holds the fetch epoch register
 with its valid bit (``fetch_epoch_reg``, ``fetch_seen_reg``: the epoch of the latest
 captured fetch, loaded in every cycle with ``cap_fetch_valid``, cleared only by reset), the
-monitor epoch register with its valid bit, and ``undecided_reg`` (the path is undecided,
-see Arming); the monitor epoch's valid bit and ``undecided_reg`` are cleared by reset and
+monitor epoch register ``epoch_reg`` with its valid bit, ``undecided_reg`` (the path is
+undecided, see Arming) and ``resynced_reg`` (the undecided path is resynchronised); the
+monitor epoch's valid bit, ``undecided_reg`` and ``resynced_reg`` are cleared by reset and
 in cycles that are not checking-active. A *first-issue cycle* is checking-active with an issue and
 the valid register 0; an *undecided cycle* is a first-issue cycle with ``fetch_seen_reg``
 0, or a checking-active cycle with ``undecided_reg`` 1. Outputs:
@@ -1044,7 +1052,9 @@ signal                meaning
 
 At the end of a checking-active cycle the register takes the epoch in force, + 1 if
 ``rp_redirect``; the valid register is set by an issue; ``undecided_reg`` is 1 after an
-undecided cycle that neither has a fetch counted by the table nor ``rp_redirect``.
+undecided cycle that neither has a fetch counted by the table nor ``rp_redirect``, and
+``resynced_reg`` is 1 after such a cycle when it was already 1 or the cycle had
+``path_resync``.
 
 ``apron_redirect_check`` (XLEN, EPOCH_W, REDIRECT_LAT): the window and the expected PC.
 Inputs ``check_active``, ``cap_fetch_valid/_pc/_epoch``, ``mon_epoch``, ``rp_redirect``,

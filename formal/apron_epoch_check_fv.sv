@@ -1,7 +1,8 @@
 // Formal harness of apron_epoch_check (block specification, "Arming", "Unit interfaces"): free
 // inputs with reset in operation, a shadow of the fetch side, the monitor epoch register, its
-// valid bit and the undecided path, and immediate assertions for sby that the epoch in force,
-// path_resync and every register are exact (the concurrent twins: the unit's bound checker).
+// valid bit and the undecided path with its resynchronised state, and immediate assertions for
+// sby that the epoch in force, path_resync and every register are exact (the concurrent twins:
+// the unit's bound checker).
 `include "apron_defs.vh"
 
 module apron_epoch_check_fv #(
@@ -77,15 +78,19 @@ module apron_epoch_check_fv #(
   // monitor epoch register: the epoch in force (+ 1 on rp_redirect) at the end of every
   // checking-active cycle; after reset or an inactive cycle its value is not specified
   // (f_epoch_known 0). The valid register and the undecided path: cleared by reset and by
-  // inactive cycles, set by an issue and by an undecided cycle left undecided.
+  // inactive cycles, set by an issue and by an undecided cycle left undecided. The path is
+  // resynchronised after an undecided cycle left undecided that already was or had a resync.
   reg f_fetch_seen;
   reg [EPOCH_W-1:0] f_fetch_epoch;
   reg f_valid;
   reg f_undecided;
+  reg f_resynced;
   reg [EPOCH_W-1:0] f_epoch;
   reg f_epoch_known;
-  // For the covers only: a fetch was captured before the last reset.
+  // For the covers only: a fetch was captured before the last reset; the resync that set
+  // f_resynced came from the kill row.
   reg f_fetch_before_reset;
+  reg f_resynced_by_kill;
 
   wire f_first_issue = check_active && cap_decode_fire && !f_valid;
   // A fetch in the first issue's own cycle is not yet in the shadow, so it does not count.
@@ -98,8 +103,9 @@ module apron_epoch_check_fv #(
   // in it may be that redirect's target.
   wire f_redirect_claim = cap_exec_fire && cap_exec_redirect && !cap_exec_kill;
   wire f_row_fetch = cap_fetch_valid;
-  wire f_row_issue = cap_decode_fire && cap_decode_epoch != f_working;
-  wire f_row_kill = cap_exec_fire && cap_exec_kill && comp_unmarked;
+  // The issue and kill rows apply only until the path is resynchronised.
+  wire f_row_issue = !f_resynced && cap_decode_fire && cap_decode_epoch != f_working;
+  wire f_row_kill = !f_resynced && cap_exec_fire && cap_exec_kill && comp_unmarked;
   wire [EPOCH_W-1:0] f_table =
       f_redirect_claim ? f_working :
       f_row_fetch ? cap_fetch_epoch :
@@ -108,6 +114,11 @@ module apron_epoch_check_fv #(
   wire [EPOCH_W-1:0] f_in_force =
       f_first_decided ? f_fetch_epoch : f_undecided_cycle ? f_table : f_register;
   wire f_resync = f_undecided_cycle && f_table != f_working;
+  wire f_undecided_next = f_undecided_cycle && !(f_row_fetch && !f_redirect_claim) && !rp_redirect;
+  wire f_kill_row_resync =
+      f_undecided_cycle && !f_redirect_claim && !f_row_fetch && !f_row_issue && f_row_kill;
+  wire f_fetch_row_resync =
+      f_undecided_cycle && !f_redirect_claim && f_row_fetch && cap_fetch_epoch != f_working;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -119,13 +130,18 @@ module apron_epoch_check_fv #(
     f_epoch_known <= rst_n && check_active;
     if (rst_n && check_active) f_epoch <= f_in_force + (rp_redirect ? EpochOne : {EPOCH_W{1'b0}});
     if (!rst_n || !check_active) begin
-      f_valid     <= 1'b0;
-      f_undecided <= 1'b0;
+      f_valid            <= 1'b0;
+      f_undecided        <= 1'b0;
+      f_resynced         <= 1'b0;
+      f_resynced_by_kill <= 1'b0;
     end else begin
       if (cap_decode_fire) f_valid <= 1'b1;
-      f_undecided <= f_undecided_cycle && !(f_row_fetch && !f_redirect_claim) && !rp_redirect;
+      f_undecided        <= f_undecided_next;
+      f_resynced         <= f_undecided_next && (f_resynced || f_resync);
+      f_resynced_by_kill <= f_undecided_next && (f_resynced_by_kill || f_kill_row_resync);
     end
-    if (!rst_n) f_fetch_before_reset <= f_fetch_before_reset || f_fetch_seen;
+    // Only a fetch captured in the run counts, not the free initial state of the shadow.
+    if (!rst_n && f_past_valid) f_fetch_before_reset <= f_fetch_before_reset || f_fetch_seen;
   end
 
   initial f_fetch_before_reset = 1'b0;
@@ -151,6 +167,7 @@ module apron_epoch_check_fv #(
       end
       a_valid_exact : assert (mon_epoch_valid == f_valid);
       a_undecided_exact : assert (u_epoch_check.undecided_reg == f_undecided);
+      a_resynced_exact : assert (u_epoch_check.resynced_reg == f_resynced);
       // The fetch epoch register: 0 from reset until a captured fetch, then the latest one.
       if (!f_fetch_seen) begin
         a_fetch_unseen : assert (!u_epoch_check.fetch_seen_reg);
@@ -188,6 +205,13 @@ module apron_epoch_check_fv #(
       cover (check_active && f_undecided && f_redirect_claim && rp_redirect && f_row_fetch &&
              cap_fetch_epoch != f_working);
       c_resync_with_completion : cover (path_resync && cap_exec_fire && comp_tracked);
+      // Once resynchronised: an old-epoch issue (decode epoch not the epoch in force) with no
+      // resync, and a fetch that still moves the epoch after a resync by the kill row.
+      c_old_issue_resynced :
+      cover (check_active && f_undecided && f_resynced && cap_decode_fire &&
+             cap_decode_epoch != mon_epoch && !path_resync);
+      c_fetch_resync_after_kill :
+      cover (f_resynced && f_resynced_by_kill && f_fetch_row_resync && path_resync);
     end
   end
 

@@ -1,8 +1,8 @@
-# Unbounded proofs (abc pdr) of apron_epoch_check: the epoch in force in first-issue, undecided
-# and other cycles, path_resync, the monitor epoch register, its valid bit, undecided_reg and the
-# fetch epoch register, each exact, at EPOCH_W 1 and 4 (the ends of its range), plus a cover task
-# of each row of the undecided path's table. read_slang reads the harness's references to the
-# unit's registers. Paths are relative to formal/, where formal.mk runs sby.
+# Unbounded proofs (abc pdr) of apron_epoch_check at EPOCH_W 1 and 4 (the ends of its range): the
+# epoch in force, path_resync, the monitor epoch register, its valid bit, undecided_reg,
+# resynced_reg and the fetch epoch register, each exact; a cover task of each table row and of
+# the resynchronised path. read_slang reads the harness's references to the unit's registers.
+# Paths are relative to formal/, where formal.mk runs sby.
 [tasks]
 epoch1 prove
 epoch4 prove

@@ -42,6 +42,8 @@ module apron_epoch_check #(
   reg                epoch_valid_next;
   reg                undecided_reg;
   reg                undecided_next;
+  reg                resynced_reg;
+  reg                resynced_next;
   reg  [EPOCH_W-1:0] epoch_in_force;
   reg  [EPOCH_W-1:0] fetch_epoch_reg;
   reg                fetch_seen_reg;
@@ -51,6 +53,7 @@ module apron_epoch_check #(
   wire [EPOCH_W-1:0] working_epoch;
   wire               redirect_claim;
   wire               table_applies;
+  wire               rows_open;
   wire               fetch_decides;
   wire               issue_differs;
   wire               unmarked_kill;
@@ -81,7 +84,10 @@ module apron_epoch_check #(
   assign table_applies = undecided && !redirect_claim;
   // A correct core issues at pipe_empty zero or more instructions of the epoch before the last
   // redirect, then the right epoch (that epoch + 1), and kills only wrong-path instructions;
-  // the first of these pieces of evidence in the table of Arming sets the epoch.
+  // the first of these pieces of evidence in the table of Arming sets the epoch. After the
+  // first resync the epoch is the right one and old-epoch instructions may still wait behind,
+  // so only the fetch side can move it again.
+  assign rows_open = table_applies && !resynced_reg;
   assign fetch_decides = table_applies && cap_fetch_valid;
   assign issue_differs = cap_decode_fire && (cap_decode_epoch != working_epoch);
   assign unmarked_kill = cap_exec_fire && cap_exec_kill && comp_unmarked;
@@ -92,9 +98,9 @@ module apron_epoch_check #(
   always @* begin
     if (fetch_decides) begin
       epoch_in_force = cap_fetch_epoch;
-    end else if (table_applies && issue_differs) begin
+    end else if (rows_open && issue_differs) begin
       epoch_in_force = cap_decode_epoch;
-    end else if (table_applies && unmarked_kill) begin
+    end else if (rows_open && unmarked_kill) begin
       epoch_in_force = working_epoch + EPOCH_ONE;
     end else if (undecided) begin
       epoch_in_force = working_epoch;
@@ -117,6 +123,7 @@ module apron_epoch_check #(
     // A fetch counted by the table or a right-path redirect decides the path. undecided is 0
     // outside checking-active cycles, so the register clears there as well.
     undecided_next   = undecided && !fetch_decides && !rp_redirect;
+    resynced_next    = undecided_next && (resynced_reg || path_resync);
     if (!check_active) begin
       epoch_next       = EPOCH_ZERO;
       epoch_valid_next = 1'b0;
@@ -128,10 +135,12 @@ module apron_epoch_check #(
       epoch_reg       <= EPOCH_ZERO;
       epoch_valid_reg <= 1'b0;
       undecided_reg   <= 1'b0;
+      resynced_reg    <= 1'b0;
     end else begin
       epoch_reg       <= epoch_next;
       epoch_valid_reg <= epoch_valid_next;
       undecided_reg   <= undecided_next;
+      resynced_reg    <= resynced_next;
     end
   end
 

@@ -1,7 +1,8 @@
 // Bound checker of apron_epoch_check (block specification, "Arming" and "Unit interfaces"): the
-// epoch in force in first-issue, undecided and other cycles, path_resync, the monitor epoch
-// register, its valid bit and undecided_reg at the end of each cycle, the fetch epoch register
-// and the stale flags, each exact; covers of every row of the undecided path's table.
+// epoch in force in first-issue, undecided and resynchronised cycles and others, path_resync,
+// the monitor epoch register, its valid bit, undecided_reg and resynced_reg at the end of each
+// cycle, the fetch epoch register and the stale flags, each exact; covers of every table row,
+// of an old-epoch issue once resynchronised and of a fetch resync after a kill resync.
 `include "apron_defs.vh"
 module apron_epoch_check_sva #(
     parameter integer EPOCH_W = 1
@@ -30,11 +31,12 @@ module apron_epoch_check_sva #(
     input wire               path_resync,
     input wire               stale_reg_flag,
     input wire               stale_mem_flag,
-    // The internal registers: the fetch epoch register and its valid bit and undecided_reg,
-    // named by the specification, and the monitor epoch register.
+    // The internal registers named by the specification: the fetch epoch register and its
+    // valid bit, undecided_reg, resynced_reg and the monitor epoch register.
     input wire [EPOCH_W-1:0] fetch_epoch_reg,
     input wire               fetch_seen_reg,
     input wire               undecided_reg,
+    input wire               resynced_reg,
     input wire [EPOCH_W-1:0] epoch_reg
 );
 
@@ -50,8 +52,10 @@ module apron_epoch_check_sva #(
   // so the table is not applied and the epoch in force stays the working one.
   wire redirect_claim = cap_exec_fire && cap_exec_redirect && !cap_exec_kill;
   wire row_fetch = cap_fetch_valid;
-  wire row_issue = cap_decode_fire && (cap_decode_epoch != working_epoch);
-  wire row_kill = cap_exec_fire && cap_exec_kill && comp_unmarked;
+  // The issue and kill rows apply only until the path is resynchronised; after that an
+  // old-epoch instruction still waiting is judged wrong-path against the epoch in force.
+  wire row_issue = !resynced_reg && cap_decode_fire && (cap_decode_epoch != working_epoch);
+  wire row_kill = !resynced_reg && cap_exec_fire && cap_exec_kill && comp_unmarked;
   wire [EPOCH_W-1:0] table_epoch =
       redirect_claim ? working_epoch :
       row_fetch ? cap_fetch_epoch :
@@ -60,6 +64,17 @@ module apron_epoch_check_sva #(
   wire resync_model = undecided_cycle && (table_epoch != working_epoch);
   wire undecided_next = check_active && undecided_cycle && !(row_fetch && !redirect_claim) &&
       !rp_redirect;
+  wire resynced_next = undecided_next && (resynced_reg || resync_model);
+
+  // For the covers only: the resync that set resynced_reg came from the kill row.
+  wire kill_row_resync = undecided_cycle && !redirect_claim && !row_fetch && !row_issue && row_kill;
+  wire fetch_row_resync = undecided_cycle && !redirect_claim && row_fetch &&
+      (cap_fetch_epoch != working_epoch);
+  reg resynced_by_kill_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) resynced_by_kill_reg <= 1'b0;
+    else resynced_by_kill_reg <= undecided_next && (resynced_by_kill_reg || kill_row_resync);
+  end
 
   // ------------------------------------------------------------------ the epoch in force
   a_in_force_first_issue :
@@ -92,13 +107,13 @@ module apron_epoch_check_sva #(
   else $error("epoch_check: the epoch register did not take the epoch in force (+1 on a redirect)");
 
   a_reset_clears :
-  assert property (@(posedge clk) !rst_n |=> !mon_epoch_valid && !undecided_reg)
-  else $error("epoch_check: the valid register or undecided_reg still set after reset");
+  assert property (@(posedge clk) !rst_n |=> !mon_epoch_valid && !undecided_reg && !resynced_reg)
+  else $error("epoch_check: the valid register, undecided_reg or resynced_reg set after reset");
 
   a_inactive_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !check_active |=> !mon_epoch_valid && !undecided_reg)
-  else $error("epoch_check: the valid register or undecided_reg still set after an inactive cycle");
+      !check_active |=> !mon_epoch_valid && !undecided_reg && !resynced_reg)
+  else $error("epoch_check: the valid register, undecided_reg or resynced_reg set after inactive");
 
   a_valid_set :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -117,6 +132,12 @@ module apron_epoch_check_sva #(
       undecided_next
   )))
   else $error("epoch_check: undecided_reg is not set exactly by an undecided cycle left undecided");
+
+  a_resynced_next :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (resynced_reg == $past(
+      resynced_next
+  )))
+  else $error("epoch_check: resynced_reg is not set exactly after a resync left undecided");
 
   // The fetch side is followed in every cycle, whatever check_active; only reset forgets it,
   // so fetch_seen_reg is 0 from reset until a captured fetch.
@@ -193,6 +214,17 @@ module apron_epoch_check_sva #(
   c_resync_with_completion :
   cover property (@(posedge clk) disable iff (!rst_n) path_resync && cap_exec_fire);
 
+  // Once resynchronised: an old-epoch issue judged against the epoch in force, with no resync.
+  c_old_issue_resynced :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      check_active && undecided_reg && resynced_reg && cap_decode_fire &&
+      (cap_decode_epoch != mon_epoch) && !path_resync);
+
+  // The fetch row still moves the epoch after a resync by the kill row.
+  c_fetch_resync_after_kill :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      resynced_reg && resynced_by_kill_reg && fetch_row_resync && path_resync);
+
 endmodule
 
 bind apron_epoch_check apron_epoch_check_sva #(
@@ -225,5 +257,6 @@ bind apron_epoch_check apron_epoch_check_sva #(
     .fetch_epoch_reg  (fetch_epoch_reg),
     .fetch_seen_reg   (fetch_seen_reg),
     .undecided_reg    (undecided_reg),
+    .resynced_reg     (resynced_reg),
     .epoch_reg        (epoch_reg)
 );

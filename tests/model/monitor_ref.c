@@ -112,6 +112,10 @@ static struct {
        right-path redirect has decided the path since: the monitor epoch is only the working
        epoch, which later evidence may move */
     int      undecided;
+    /* the undecided path is resynchronised: an issue of another epoch or a kill has moved the
+       epoch, which is the right one from then on; only a fetch or a right-path redirect may
+       still move it */
+    int      resynced;
     int      win_open;
     uint64_t win_target;
     unsigned win_epoch;
@@ -717,9 +721,11 @@ void monref_step(const tap_pins_t *cap_in, int tready)
            side's epoch (fetches of earlier cycles only, as a two-stage core may fetch the
            target of that issue's own redirect in its cycle). Without one the path is
            undecided: the working epoch is the first issue's own decode epoch, then the
-           register, and the cycle's evidence in priority order may move it. A cycle with an
-           execute fire with redirect and without kill takes no evidence, since its fetch may
-           be that redirect's target. */
+           register, and the cycle's evidence in priority order may move it. The issue and
+           kill evidence count only until the path is resynchronised: after that the epoch is
+           the right one, and an old-epoch instruction still waiting is wrong-path against it.
+           A cycle with an execute fire with redirect and without kill takes no evidence,
+           since its fetch may be that redirect's target. */
         const int first_issue = df && !m.mon_epoch_valid;
         const int undecided_cycle = (first_issue && !m.fetch_seen) || m.undecided;
         const unsigned working_epoch = first_issue ? (unsigned)c.decode_epoch : m.mon_epoch;
@@ -732,13 +738,14 @@ void monref_step(const tap_pins_t *cap_in, int tready)
                 if (c.fetch_valid) {
                     epoch_now = c.fetch_epoch;               /* the fetch side is right-path */
                     fetch_decides = 1;
-                } else if (df && c.decode_epoch != working_epoch) {
+                } else if (!m.resynced && df && c.decode_epoch != working_epoch) {
                     epoch_now = c.decode_epoch;              /* a younger issue of another epoch */
-                } else if (xf && kill && comp_unmarked) {
+                } else if (!m.resynced && xf && kill && comp_unmarked) {
                     epoch_now = (working_epoch + 1) & m.emask;   /* only wrong-path is killed */
                 }
             }
-            /* every unmarked stored entry has the working epoch: all of them are wrong-path */
+            /* a moved epoch makes every stored entry wrong-path, as every unmarked one has the
+               working epoch */
             path_resync = epoch_now != working_epoch;
         } else if (first_issue) {
             epoch_now = m.fetch_epoch;
@@ -831,12 +838,14 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         }
 
         /* epoch: the register takes the epoch in force, + 1 past a right-path redirect; the
-           path stays undecided until a fetch counted above or a right-path redirect */
+           path stays undecided until a fetch counted above or a right-path redirect, and
+           resynchronised from its first cycle with path_resync while it stays undecided */
         unsigned ep = epoch_now;
         int epv = m.mon_epoch_valid || df;
         if (rp_redirect)
             ep = (ep + 1) & m.emask;
         const int undecided_next = undecided_cycle && !fetch_decides && !rp_redirect;
+        const int resynced_next = undecided_next && (m.resynced || path_resync);
 
         /* redirect window */
         uint64_t miss_pc = 0;
@@ -915,6 +924,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         m.mon_epoch = ep;
         m.mon_epoch_valid = epv;
         m.undecided = undecided_next;
+        m.resynced = resynced_next;
         m.exp_pc = exp;
         m.exp_valid = expv;
 
@@ -951,6 +961,7 @@ void monref_step(const tap_pins_t *cap_in, int tready)
         m.mon_epoch = 0;
         m.mon_epoch_valid = 0;
         m.undecided = 0;
+        m.resynced = 0;
         m.win_open = 0;
         m.exp_pc = 0;
         m.exp_valid = 0;

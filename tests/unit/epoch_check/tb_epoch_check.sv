@@ -1,7 +1,7 @@
 // Unit test of apron_epoch_check against a reference of the monitor epoch (the fetch epoch at the
-// first issue, the undecided path's table while no fetch was captured since reset, path_resync,
-// advance on a right-path redirect, cleared when inactive), of the fetch epoch register (every
-// captured fetch, cleared by reset only) and the stale writes.
+// first issue, the undecided path's table while no fetch was captured since reset, its
+// resynchronised state, path_resync, advance on a right-path redirect, cleared when inactive), of
+// the fetch epoch register (every captured fetch, cleared by reset only) and the stale writes.
 `include "apron_defs.vh"
 module tb_epoch_check #(
     parameter int EPOCH_W = 1
@@ -69,8 +69,10 @@ module tb_epoch_check #(
   logic               ref_valid;
   logic [EPOCH_W-1:0] ref_epoch;
   logic               ref_known;
-  // The path is undecided (the specification's undecided_reg).
+  // The path is undecided (the specification's undecided_reg), and resynchronised: an issue or a
+  // kill already moved the epoch, so only the fetch side can move it (resynced_reg).
   logic               ref_undecided;
+  logic               ref_resynced;
   // The fetch side: the epoch of the latest captured fetch, and whether one was captured since
   // reset (the specification's fetch_epoch_reg and fetch_seen_reg).
   logic               ref_fetch_seen;
@@ -85,7 +87,7 @@ module tb_epoch_check #(
     ROW_FETCH,
     ROW_ISSUE,
     ROW_KILL,
-    ROW_NONE
+    ROW_NONE       // none of the rows, resynchronised cycles with issue or kill evidence included
   } row_e;
 
   int cycle = 0;
@@ -113,6 +115,20 @@ module tb_epoch_check #(
       decided_by_redirect = 0,
       undecided_left_inactive = 0,
       undecided_reset = 0;
+  // The resynchronised state: its cycles, the issues of another epoch and the unmarked kills it
+  // no longer follows (alone, or both in one cycle), the fetches that decide it (moving the epoch
+  // or not), right-path redirects, and how it ends otherwise.
+  int unsigned
+      resynced_cycles = 0,
+      resynced_issue_ignored = 0,
+      resynced_kill_ignored = 0,
+      resynced_both_ignored = 0,
+      resynced_by_fetch_moved = 0,
+      resynced_by_fetch_same = 0,
+      resynced_by_redirect = 0,
+      resynced_excluded = 0,
+      resynced_left_inactive = 0,
+      resynced_reset = 0;
   logic [31:0] rng_state;
 
   function automatic logic [31:0] rng_next();
@@ -131,11 +147,12 @@ module tb_epoch_check #(
     static function void check(int cycle_number, string signal_name, logic [31:0] expected_value,
                                logic [31:0] got_value, logic active, logic issue, logic [3:0] epoch,
                                logic redirect, logic fetch, logic [3:0] fetch_epoch, logic fire,
-                               logic kill, logic exec_redirect, logic unmarked, logic undecided);
+                               logic kill, logic exec_redirect, logic unmarked, logic undecided,
+                               logic resynced);
       if (got_value !== expected_value)
         $fatal(
             1,
-            "cycle %0d: %s expected %0h got %0h (active %0b issue %0b decode epoch %0h rp_redirect %0b fetch %0b epoch %0h fire %0b kill %0b redirect %0b comp_unmarked %0b; reference undecided_reg %0b)",
+            "cycle %0d: %s expected %0h got %0h (active %0b issue %0b decode epoch %0h rp_redirect %0b fetch %0b epoch %0h fire %0b kill %0b redirect %0b comp_unmarked %0b; reference undecided_reg %0b resynced_reg %0b)",
             cycle_number,
             signal_name,
             expected_value,
@@ -150,7 +167,8 @@ module tb_epoch_check #(
             kill,
             exec_redirect,
             unmarked,
-            undecided
+            undecided,
+            resynced
         );
     endfunction
   endclass
@@ -159,7 +177,8 @@ module tb_epoch_check #(
                                   logic [31:0] got_value);
     report::check(cycle, signal_name, expected_value, got_value, check_active, cap_decode_fire,
                   4'(cap_decode_epoch), rp_redirect, cap_fetch_valid, 4'(cap_fetch_epoch),
-                  cap_exec_fire, cap_exec_kill, cap_exec_redirect, comp_unmarked, ref_undecided);
+                  cap_exec_fire, cap_exec_kill, cap_exec_redirect, comp_unmarked, ref_undecided,
+                  ref_resynced);
   endfunction
 
   // The epoch in force in this cycle, its working epoch and the table row, from the state at
@@ -188,10 +207,11 @@ module tb_epoch_check #(
     end else if (cap_fetch_valid) begin
       now_row = ROW_FETCH;
       now_in_force = cap_fetch_epoch;
-    end else if (cap_decode_fire && cap_decode_epoch != now_working) begin
+    end else if (!ref_resynced && cap_decode_fire && cap_decode_epoch != now_working) begin
+      // The issue and kill rows apply only until the path is resynchronised.
       now_row = ROW_ISSUE;
       now_in_force = cap_decode_epoch;
-    end else if (cap_exec_fire && cap_exec_kill && comp_unmarked) begin
+    end else if (!ref_resynced && cap_exec_fire && cap_exec_kill && comp_unmarked) begin
       now_row = ROW_KILL;
       now_in_force = now_working + 1'b1;
     end else begin
@@ -203,10 +223,26 @@ module tb_epoch_check #(
 
   function automatic void count_cycle();
     logic lower_kill;
+    logic other_issue;
     if (ref_stale_reg) stale_regs++;
     if (ref_stale_mem) stale_mems++;
     if (now_row == ROW_DECIDED) return;
     row_counts[int'(now_row)]++;
+    other_issue = cap_decode_fire && cap_decode_epoch != now_working;
+    if (ref_resynced) begin
+      resynced_cycles++;
+      if (now_row == ROW_NONE) begin
+        if (other_issue) resynced_issue_ignored++;
+        if (cap_exec_fire && cap_exec_kill && comp_unmarked) resynced_kill_ignored++;
+        if (other_issue && cap_exec_fire && cap_exec_kill && comp_unmarked) resynced_both_ignored++;
+      end
+      if (now_row == ROW_FETCH) begin
+        if (now_resync) resynced_by_fetch_moved++;
+        else resynced_by_fetch_same++;
+      end
+      if (now_row == ROW_EXCLUDED) resynced_excluded++;
+      if (rp_redirect) resynced_by_redirect++;
+    end
     if (now_resync) resyncs++;
     if (!ref_valid) first_issue_rows++;
     lower_kill = cap_exec_fire && cap_exec_kill && comp_unmarked;
@@ -232,6 +268,7 @@ module tb_epoch_check #(
     if (rst_n && ref_known) begin
       compare("mon_epoch_valid", 32'(ref_valid), 32'(mon_epoch_valid));
       compare("undecided_reg", 32'(ref_undecided), 32'(dut.undecided_reg));
+      compare("resynced_reg", 32'(ref_resynced), 32'(dut.resynced_reg));
       // The epoch in force: in an active cycle with the epoch set or a first issue, the rule's;
       // in an inactive cycle the register while it is still set.
       if (check_active && (ref_valid || cap_decode_fire))
@@ -247,13 +284,17 @@ module tb_epoch_check #(
     if (rst_n) count_cycle();
     if (!rst_n) begin
       if (ref_undecided) undecided_reset++;
+      if (ref_resynced) resynced_reset++;
       ref_valid = 1'b0;
       ref_undecided = 1'b0;
+      ref_resynced = 1'b0;
       ref_known = 1'b1;
     end else if (!check_active) begin
       if (ref_undecided) undecided_left_inactive++;
+      if (ref_resynced) resynced_left_inactive++;
       ref_valid = 1'b0;
       ref_undecided = 1'b0;
+      ref_resynced = 1'b0;
     end else begin
       if (!ref_valid && cap_decode_fire) begin
         adoptions++;
@@ -267,10 +308,12 @@ module tb_epoch_check #(
         advances++;
       end
       // The register takes the epoch in force, + 1 on a right-path redirect; an issue sets the
-      // valid bit; the path stays undecided unless a counted fetch or a redirect decided it.
+      // valid bit; the path stays undecided unless a counted fetch or a redirect decided it, and
+      // is resynchronised once an undecided cycle moved the epoch, until it is decided.
       ref_epoch = now_in_force + EPOCH_W'(rp_redirect);
       ref_valid = ref_valid || cap_decode_fire;
       ref_undecided = now_undecided && (now_row != ROW_FETCH) && !rp_redirect;
+      ref_resynced = ref_undecided && (ref_resynced || now_resync);
     end
     // The fetch side is followed in every cycle whatever the state; only reset forgets it.
     if (!rst_n) begin
@@ -517,12 +560,22 @@ module tb_epoch_check #(
             32'(dut.undecided_reg));
   endtask
 
+  // The same, with resynced_reg as loaded.
+  task automatic step_expect_resynced(pins_t pins, logic [EPOCH_W-1:0] in_force, logic resync,
+                                      logic [EPOCH_W-1:0] epoch_after, logic undecided_after,
+                                      logic resynced_after, string what);
+    step_expect(pins, in_force, resync, epoch_after, undecided_after, what);
+    compare({"directed ", what, ": resynced_reg after"}, 32'(resynced_after),
+            32'(dut.resynced_reg));
+  endtask
+
   task automatic reset_unit();
     drive(idle(1'b0), 1'b1);
     drive(idle(1'b0), 1'b1);
     drive(idle(1'b0), 1'b0);
     compare("directed: fetch_seen_reg after reset", 0, 32'(dut.fetch_seen_reg));
     compare("directed: undecided_reg after reset", 0, 32'(dut.undecided_reg));
+    compare("directed: resynced_reg after reset", 0, 32'(dut.resynced_reg));
   endtask
 
   // Arming next to instructions fetched before the last redirect: the first issue adopts the
@@ -644,6 +697,7 @@ module tb_epoch_check #(
     drive(idle(1'b1), 1'b0);
     expect_epoch(1'b1, working, "undecided first issue: the working epoch");
     compare("directed: undecided_reg after the first issue", 1, 32'(dut.undecided_reg));
+    compare("directed: resynced_reg after the first issue", 0, 32'(dut.resynced_reg));
   endtask
 
   // The undecided path after a reset with no fetch: each row of the table, their priority,
@@ -669,22 +723,36 @@ module tb_epoch_check #(
     pins.unmarked = 1'b0;
     pins.wrong = 1'b0;
     step_expect(pins, base, 1'b0, base, 1'b1, "kill pin without a fire");
-    // Row 3: a killed completion of an unmarked entry moves to the working epoch + 1.
-    step_expect(complete_of(idle(1'b1), 1'b1, 1'b1), next, 1'b1, next, 1'b1,
-                "killed completion of an unmarked entry");
+    // Row 3: a killed completion of an unmarked entry moves to the working epoch + 1 and
+    // resynchronises the path; a second such kill no longer moves it.
+    step_expect_resynced(complete_of(idle(1'b1), 1'b1, 1'b1), next, 1'b1, next, 1'b1, 1'b1,
+                         "killed completion of an unmarked entry");
+    step_expect_resynced(complete_of(idle(1'b1), 1'b1, 1'b1), next, 1'b0, next, 1'b1, 1'b1,
+                         "second killed completion of an unmarked entry");
     // A fire with redirect and kill is not excluded: row 3 applies.
+    arm_undecided(base);
     pins = complete_of(idle(1'b1), 1'b1, 1'b1);
     pins.exec_redirect = 1'b1;
-    step_expect(pins, next + 1'b1, 1'b1, next + 1'b1, 1'b1, "killed redirect of an unmarked entry");
-    // Row 2: an issue of another epoch than the working one sets its own.
+    step_expect_resynced(pins, next, 1'b1, next, 1'b1, 1'b1,
+                         "killed redirect of an unmarked entry");
+    // Row 2: an issue of another epoch than the working one sets its own and resynchronises the
+    // path; later issues of any epoch no longer move it.
     arm_undecided(base);
-    step_expect(issue_with(next), next, 1'b1, next, 1'b1, "issue of the next epoch");
-    step_expect(issue_with(next), next, 1'b0, next, 1'b1, "issue of the new working epoch");
-    step_expect(issue_with(next - 1'b1), next - 1'b1, 1'b1, next - 1'b1, 1'b1,
-                "issue of the epoch before");
-    if (EPOCH_W > 1)
-      step_expect(issue_with(base + EPOCH_W'(3)), base + EPOCH_W'(3), 1'b1, base + EPOCH_W'(3),
-                  1'b1, "issue three epochs on");
+    step_expect_resynced(issue_with(next), next, 1'b1, next, 1'b1, 1'b1, "issue of the next epoch");
+    step_expect_resynced(issue_with(next), next, 1'b0, next, 1'b1, 1'b1,
+                         "issue of the new working epoch");
+    step_expect_resynced(issue_with(next - 1'b1), next, 1'b0, next, 1'b1, 1'b1,
+                         "resynchronised: issue of the epoch before");
+    if (EPOCH_W > 1) begin
+      step_expect_resynced(issue_with(base + EPOCH_W'(3)), next, 1'b0, next, 1'b1, 1'b1,
+                           "resynchronised: issue three epochs on");
+      arm_undecided(base);
+      step_expect_resynced(issue_with(base - 1'b1), base - 1'b1, 1'b1, base - 1'b1, 1'b1, 1'b1,
+                           "issue of the epoch before");
+      arm_undecided(base);
+      step_expect_resynced(issue_with(base + EPOCH_W'(3)), base + EPOCH_W'(3), 1'b1,
+                           base + EPOCH_W'(3), 1'b1, 1'b1, "issue three epochs on");
+    end
     // Row 1: a fetch decides, with its own epoch or the working one.
     arm_undecided(base);
     step_expect(fetch_with(1'b1, next), next, 1'b1, next, 1'b0, "fetch of another epoch");
@@ -816,6 +884,175 @@ module tb_epoch_check #(
     compare("directed: undecided_reg after a decided first issue", 0, 32'(dut.undecided_reg));
   endtask
 
+  // The registers at the start of the cycle just driven: the state the previous cycle left.
+  function automatic void expect_regs(logic undecided, logic resynced, string what);
+    compare({"directed ", what, ": undecided_reg"}, 32'(undecided), 32'(dut.undecided_reg));
+    compare({"directed ", what, ": resynced_reg"}, 32'(resynced), 32'(dut.resynced_reg));
+  endfunction
+
+  // The resynchronised undecided path: once an issue or a kill moved the epoch, only the fetch
+  // side and a right-path redirect move it; old-epoch instructions still waiting behind are
+  // judged against the right epoch.
+  task automatic run_directed_resynced();
+    pins_t pins;
+    logic [EPOCH_W-1:0] old_epoch;
+    logic [EPOCH_W-1:0] right_epoch;
+    old_epoch   = EpochMax;
+    right_epoch = old_epoch + 1'b1;
+
+    // A two-stage core holding two or three old-epoch instructions after a monitor reset, each
+    // issued and killed in its own cycle: the first kill resynchronises to the right epoch, the
+    // next old ones are wrong-path against it and move nothing; then the target path.
+    for (int waiting = 2; waiting <= 3; waiting++) begin
+      reset_unit();
+      drive(idle(1'b1), 1'b0);
+      drive(complete_of(issue_with(old_epoch), 1'b1, 1'b1), 1'b0);
+      expect_in_force(right_epoch, "two-stage: first old instruction killed");
+      compare("directed: path_resync, two-stage: first old instruction killed", 1,
+              32'(path_resync));
+      for (int k = 1; k < waiting; k++) begin
+        drive(complete_of(issue_with(old_epoch), 1'b1, 1'b1), 1'b0);
+        expect_regs(1'b1, 1'b1, "two-stage: next old instruction");
+        expect_force(right_epoch, 1'b0, "two-stage: next old instruction killed");
+      end
+      // The target completes in its own cycle, not killed; with three waiting, its cycle also
+      // fetches the next pc, which decides.
+      pins = complete_of(issue_with(right_epoch), 1'b0, 1'b1);
+      pins.reg_write = 1'b1;
+      pins.fetch = (waiting == 3);
+      pins.fetch_epoch = right_epoch;
+      drive(pins, 1'b0);
+      expect_regs(1'b1, 1'b1, "two-stage: the target");
+      expect_force(right_epoch, 1'b0, "two-stage: the target");
+      if (waiting == 2) begin
+        pins.fetch = 1'b1;
+        drive(pins, 1'b0);
+        expect_regs(1'b1, 1'b1, "two-stage: the target's successor");
+        expect_force(right_epoch, 1'b0, "two-stage: the target's successor with a fetch");
+      end
+      drive(idle(1'b1), 1'b0);
+      expect_regs(1'b0, 1'b0, "two-stage: decided by the fetch");
+      expect_epoch(1'b1, right_epoch, "two-stage: decided by the fetch");
+    end
+
+    // A three-stage core: the old instruction issues, is killed in the next cycle as the next old
+    // one issues (the kill resynchronises), which is killed, marked, as the next issues; the
+    // issue of the old epoch after the resync moves nothing.
+    for (int waiting = 2; waiting <= 3; waiting++) begin
+      reset_unit();
+      drive(idle(1'b1), 1'b0);
+      drive(issue_with(old_epoch), 1'b0);
+      expect_in_force(old_epoch, "three-stage: first old instruction issues");
+      compare("directed: path_resync, three-stage: first old instruction issues", 0,
+              32'(path_resync));
+      drive(complete_of(issue_with(old_epoch), 1'b1, 1'b1), 1'b0);
+      expect_regs(1'b1, 1'b0, "three-stage: first kill");
+      expect_force(right_epoch, 1'b1, "three-stage: first kill with the next old issue");
+      for (int k = 2; k <= waiting; k++) begin
+        drive(complete_of(issue_with(old_epoch), 1'b1, 1'b0), 1'b0);
+        expect_regs(1'b1, 1'b1, "three-stage: marked kill");
+        expect_force(right_epoch, 1'b0, "three-stage: marked kill with the next old issue");
+      end
+      drive(complete_of(issue_with(right_epoch), 1'b1, 1'b0), 1'b0);
+      expect_regs(1'b1, 1'b1, "three-stage: last kill");
+      expect_force(right_epoch, 1'b0, "three-stage: last kill with the target issue");
+      pins = complete_of(issue_with(right_epoch), 1'b0, 1'b1);
+      pins.reg_write = 1'b1;
+      pins.fetch = 1'b1;
+      pins.fetch_epoch = right_epoch;
+      drive(pins, 1'b0);
+      expect_regs(1'b1, 1'b1, "three-stage: the target completes");
+      expect_force(right_epoch, 1'b0, "three-stage: the target completes with a fetch");
+      drive(idle(1'b1), 1'b0);
+      expect_regs(1'b0, 1'b0, "three-stage: decided by the fetch");
+      expect_epoch(1'b1, right_epoch, "three-stage: decided by the fetch");
+    end
+
+    // A faulty core kills a right-path first instruction: the kill resynchronises to the
+    // working epoch + 1, a later right-path issue moves nothing, and a fetch of the right epoch
+    // moves it back and decides.
+    reset_unit();
+    drive(idle(1'b1), 1'b0);
+    drive(issue_with(right_epoch), 1'b0);
+    expect_in_force(right_epoch, "faulty core: right-path first issue");
+    drive(complete_of(idle(1'b1), 1'b1, 1'b1), 1'b0);
+    expect_regs(1'b1, 1'b0, "faulty core: right-path kill");
+    expect_force(right_epoch + 1'b1, 1'b1, "faulty core: right-path kill");
+    drive(issue_with(right_epoch), 1'b0);
+    expect_regs(1'b1, 1'b1, "faulty core: after the kill");
+    expect_force(right_epoch + 1'b1, 1'b0, "faulty core: right-path issue after the kill");
+    pins = fetch_with(1'b1, right_epoch);
+    pins.issue = 1'b1;
+    pins.decode_epoch = right_epoch;
+    drive(pins, 1'b0);
+    expect_regs(1'b1, 1'b1, "faulty core: the fetch");
+    expect_force(right_epoch, 1'b1, "faulty core: the fetch moves it back");
+    drive(idle(1'b1), 1'b0);
+    expect_regs(1'b0, 1'b0, "faulty core: decided by the fetch");
+    expect_epoch(1'b1, right_epoch, "faulty core: decided by the fetch");
+
+    // An issue-row resync, then a kill of an unmarked entry, alone or with an old-epoch issue: no
+    // second resync; an excluded cycle keeps the state; a right-path redirect decides.
+    arm_undecided(old_epoch);
+    step_expect_resynced(issue_with(right_epoch), right_epoch, 1'b1, right_epoch, 1'b1, 1'b1,
+                         "issue-row resync");
+    step_expect_resynced(complete_of(idle(1'b1), 1'b1, 1'b1), right_epoch, 1'b0, right_epoch, 1'b1,
+                         1'b1, "kill after an issue-row resync");
+    step_expect_resynced(complete_of(issue_with(old_epoch), 1'b1, 1'b1), right_epoch, 1'b0,
+                         right_epoch, 1'b1, 1'b1, "kill and old issue after an issue-row resync");
+    pins = complete_of(idle(1'b1), 1'b0, 1'b0);
+    pins.exec_redirect = 1'b1;
+    pins.issue = 1'b1;
+    pins.decode_epoch = old_epoch;
+    pins.fetch = 1'b1;
+    pins.fetch_epoch = old_epoch;
+    step_expect_resynced(pins, right_epoch, 1'b0, right_epoch, 1'b1, 1'b1,
+                         "resynchronised: wrong-path redirect with a fetch and an issue");
+    step_expect_resynced(redirect_now(), right_epoch, 1'b0, right_epoch + 1'b1, 1'b0, 1'b0,
+                         "resynchronised: right-path redirect decides");
+    // A kill-row resync, then an issue of the old epoch: no second resync.
+    arm_undecided(old_epoch);
+    step_expect_resynced(complete_of(idle(1'b1), 1'b1, 1'b1), right_epoch, 1'b1, right_epoch, 1'b1,
+                         1'b1, "kill-row resync");
+    step_expect_resynced(issue_with(old_epoch), right_epoch, 1'b0, right_epoch, 1'b1, 1'b1,
+                         "old issue after a kill-row resync");
+    // A fetch of the working epoch decides without a resync.
+    step_expect_resynced(fetch_with(1'b1, right_epoch), right_epoch, 1'b0, right_epoch, 1'b0, 1'b0,
+                         "resynchronised: fetch of the working epoch decides");
+
+    // Reset while resynchronised: the next first issue starts an undecided path whose rows
+    // apply again.
+    arm_undecided(old_epoch);
+    step_expect_resynced(issue_with(right_epoch), right_epoch, 1'b1, right_epoch, 1'b1, 1'b1,
+                         "resync before a reset");
+    drive(idle(1'b1), 1'b1);
+    drive(idle(1'b1), 1'b0);
+    expect_regs(1'b0, 1'b0, "after a reset while resynchronised");
+    expect_epoch(1'b0, '0, "after a reset while resynchronised");
+    drive(issue_with(right_epoch), 1'b0);
+    expect_in_force(right_epoch, "first issue after a reset while resynchronised");
+    drive(complete_of(idle(1'b1), 1'b1, 1'b1), 1'b0);
+    expect_regs(1'b1, 1'b0, "undecided again after the reset");
+    expect_force(right_epoch + 1'b1, 1'b1, "kill after a reset while resynchronised");
+    drive(idle(1'b1), 1'b0);
+    expect_regs(1'b1, 1'b1, "resynchronised again after the reset");
+    // Disable while resynchronised: the inactive cycle still holds the state, the cycle after
+    // has none; the next session is undecided with its rows in force again.
+    drive(idle(1'b0), 1'b0);
+    expect_regs(1'b1, 1'b1, "in the inactive cycle");
+    drive(idle(1'b1), 1'b0);
+    expect_regs(1'b0, 1'b0, "after leaving checking-active while resynchronised");
+    expect_epoch(1'b0, '0, "after leaving checking-active while resynchronised");
+    drive(issue_with(right_epoch), 1'b0);
+    expect_in_force(right_epoch, "first issue of the next session");
+    drive(issue_with(old_epoch), 1'b0);
+    expect_regs(1'b1, 1'b0, "next session undecided");
+    expect_force(old_epoch, 1'b1, "issue row in the next session");
+    drive(idle(1'b1), 1'b0);
+    expect_regs(1'b1, 1'b1, "next session resynchronised");
+    expect_epoch(1'b1, old_epoch, "next session resynchronised");
+  endtask
+
   // A monitor reset while the front end waits, as the epoch unit sees it (epochs 0 and 1): the
   // core holds 0x1020 (epoch 0) in decode after the branch redirected to 0x105C (epoch 1); at pipe_empty 0x1020 issues first, then is killed, and the target path
   // follows. Three cores: one fetching in the first issue's cycle, one whose next issue is the
@@ -890,9 +1127,14 @@ module tb_epoch_check #(
         default: pins.decode_epoch = EPOCH_W'(rng_next());
       endcase
       pins.fetch = chance(quiet ? 3 : 40);
-      // Mostly the fetch side's current epoch, sometimes a new one.
-      pins.fetch_epoch = chance(40) ?
-          ref_fetch_epoch : (chance(50) ? current + 1'b1 : EPOCH_W'(rng_next()));
+      // Mostly the fetch side's current epoch or the one in force (a fetch that confirms a
+      // resynchronised path), sometimes a new one.
+      case (rng_next() % 20)
+        0, 1, 2, 3, 4, 5, 6, 7: pins.fetch_epoch = ref_fetch_epoch;
+        8, 9, 10, 11: pins.fetch_epoch = current;
+        12, 13, 14, 15, 16: pins.fetch_epoch = current + 1'b1;
+        default: pins.fetch_epoch = EPOCH_W'(rng_next());
+      endcase
       pins.fire = chance(50);
       pins.kill = pins.fire && chance(30);
       pins.exec_redirect = pins.fire && chance(30);
@@ -936,6 +1178,7 @@ module tb_epoch_check #(
     ref_valid = 1'b0;
     ref_epoch = '0;
     ref_undecided = 1'b0;
+    ref_resynced = 1'b0;
     ref_fetch_seen = 1'b0;
     ref_fetch_epoch = '0;
     foreach (row_counts[row]) row_counts[row] = 0;
@@ -944,6 +1187,7 @@ module tb_epoch_check #(
     run_directed_fetch();
     run_directed_undecided();
     run_directed_reset_while_waiting();
+    run_directed_resynced();
     foreach (seeds[s]) begin
       rng_state = seeds[s];
       run_random(30000, 1'b0);
@@ -963,6 +1207,11 @@ module tb_epoch_check #(
         "tb_epoch_check: %0d resyncs; fetch over a lower row %0d, issue over a kill %0d; decided by a fetch %0d, by a redirect %0d; undecided left by an inactive cycle %0d, by reset %0d",
         resyncs, fetch_over_lower, issue_over_kill, decided_by_fetch, decided_by_redirect,
         undecided_left_inactive, undecided_reset);
+    $display(
+        "tb_epoch_check: resynchronised cycles %0d; ignored: other-epoch issues %0d, unmarked kills %0d, both %0d; decided by a fetch %0d moving the epoch, %0d not, by a redirect %0d; excluded %0d; left by an inactive cycle %0d, by reset %0d",
+        resynced_cycles, resynced_issue_ignored, resynced_kill_ignored, resynced_both_ignored,
+        resynced_by_fetch_moved, resynced_by_fetch_same, resynced_by_redirect, resynced_excluded,
+        resynced_left_inactive, resynced_reset);
     if (adoptions < 100 || wraps < 100 || stale_regs < 100 || stale_mems < 100)
       $fatal(
           1,
@@ -981,6 +1230,11 @@ module tb_epoch_check #(
         fetch_over_lower < 20 || issue_over_kill < 20 || decided_by_redirect < 20 ||
         undecided_left_inactive < 20 || undecided_reset < 10)
       $fatal(1, "coverage: the undecided path was reached too rarely (see the counts above)");
+    if (resynced_cycles < 1000 || resynced_issue_ignored < 100 || resynced_kill_ignored < 100 ||
+        resynced_both_ignored < 20 || resynced_by_fetch_moved < 20 || resynced_by_fetch_same < 20 ||
+        resynced_by_redirect < 20 || resynced_excluded < 50 || resynced_left_inactive < 20 ||
+        resynced_reset < 10)
+      $fatal(1, "coverage: the resynchronised state was reached too rarely (see the counts above)");
     $display("TEST PASSED");
     $finish;
   end
