@@ -202,18 +202,30 @@ point                             condition                                   re
                                                                               ``script_arm_stall_9``
 ``c_arm_undecided_later_fetch``   undecided: a fetch in a later cycle         ``script_arm_undecided_issue``,
                                   decides                                     ``script_arm_undecided_kill``,
-                                                                              ``script_arm_undecided_stale``
+                                                                              ``script_arm_undecided_stale``,
+                                                                              ``script_arm_undecided_two_old``,
+                                                                              ``script_arm_undecided_three_old``,
+                                                                              ``script_arm_undecided_bad_kill``
 ``c_arm_undecided_issue_resync``  undecided, no fetch: a younger issue of     ``script_arm_undecided_issue``
                                   another epoch than the working one
                                   resyncs (``path_resync``)
-``c_arm_undecided_kill_resync``   undecided, no fetch nor issue of another    ``script_arm_undecided_kill``
-                                  epoch: a killed ``comp_unmarked``
-                                  completion resyncs (working epoch + 1)
+``c_arm_undecided_kill_resync``   undecided, no fetch nor issue of another    ``script_arm_undecided_kill``,
+                                  epoch: a killed ``comp_unmarked``           ``script_arm_undecided_two_old``,
+                                  completion resyncs (working epoch + 1)      ``script_arm_undecided_three_old``,
+                                                                              ``script_arm_undecided_bad_kill``
 ``c_arm_undecided_redirect``      undecided: a right-path redirect decides    ``script_arm_undecided_redirect``
                                   (working epoch + 1; the table does not
                                   apply in its cycle)
-``c_arm_undecided_resync_comp``   a resync in a cycle in which a stored       ``script_arm_undecided_issue``
-                                  entry completes (marked wrong-path)
+``c_arm_undecided_resync_comp``   a resync in a cycle in which a stored       ``script_arm_undecided_issue``,
+                                  entry completes (marked wrong-path)         ``script_arm_undecided_three_old``,
+                                                                              ``script_arm_undecided_bad_kill``
+``c_arm_undecided_old_wrong``     resynchronised, no fetch: an issue of       ``script_arm_undecided_two_old``,
+                                  another epoch than the one in force is      ``script_arm_undecided_three_old``,
+                                  judged wrong-path (no second resync)        ``script_arm_undecided_bad_kill``
+``c_arm_undecided_fetch_back``    resynchronised: a fetch of another epoch    ``script_arm_undecided_bad_kill``
+                                  than the working one moves the epoch back
+                                  and decides (a faulty core's right-path
+                                  kill)
 ``c_unknown_wb_accepted``         a write in a right-path UNKNOWN completion  ``script_unknown_wb``
 ``c_unknown_wb_wrong_path``       the same by a wrong-path one (STALE_REG)    ``script_unknown_wb``,
                                                                               ``fuzz_*``

@@ -47,6 +47,7 @@ module apron_trace_cover #(
     input wire                           comp_unmarked,
     input wire                           path_resync,
     input wire                           undecided,
+    input wire                           resynced,
     input wire [      `APRON_KIND_W-1:0] comp_kind,
     input wire                           reg_write,
     // the scoreboard's state named for bound checkers: the fallback and the slots
@@ -358,6 +359,16 @@ module apron_trace_cover #(
   // a resync in a cycle in which a stored entry completes (marked wrong-path with the rest)
   c_arm_undecided_resync_comp :
   cover property (@(posedge clk) undecided_cycle && path_resync && comp_of_stored);
+  // Once resynchronised only the fetch row moves the epoch: an issue of another epoch than the
+  // one in force (an old-epoch instruction still waiting) is judged wrong-path, no second resync
+  wire resynced_cycle = table_applies && resynced;
+  c_arm_undecided_old_wrong :
+  cover property (@(posedge clk) resynced_cycle && !cap_fetch_valid && !path_resync &&
+      cap_decode_fire && (cap_decode_epoch != mon_epoch));
+  // a fetch of another epoch than the working one after a kill- or issue-row resync (a faulty
+  // core's right-path kill) moves the epoch back and decides
+  c_arm_undecided_fetch_back :
+  cover property (@(posedge clk) resynced_cycle && cap_fetch_valid && path_resync);
 
   // ---------------------------------------------------------------- unknown instructions
   wire unknown_completes = check_active && cap_exec_fire && comp_tracked &&
@@ -424,6 +435,7 @@ bind apron_trace apron_trace_cover #(
     .comp_unmarked    (comp_unmarked),
     .path_resync      (path_resync),
     .undecided        (u_epoch_check.undecided_reg),
+    .resynced         (u_epoch_check.resynced_reg),
     .comp_kind        (comp_kind),
     .reg_write        (reg_write),
     .fallback         (u_scoreboard.fallback_reg),

@@ -42,6 +42,7 @@ enum {
 #define R_CAP_CLASS   0x044u
 #define R_STICKY      0x050u
 #define R_COUNT1      0x064u
+#define R_COUNT4      0x070u
 #define R_COUNT5      0x074u
 #define R_COUNT7      0x07Cu
 #define R_RETIRED_LO  0x088u
@@ -1373,33 +1374,6 @@ static int build_arm_two_stage(void)
 
 /* ---- arming after a monitor reset with no fetch since: the undecided path ------------------- */
 
-/* A correct three-stage core's flow from PC0 in epoch e0 (pins 0 to 6, each issue fetching the
-   next pc), a taken BEQ to +0x40 at PC0 + 0x1C (pin 7, fetching PC0 + 0x20), its redirect at
-   pin 8 while PC0 + 0x20 waits in decode, the target's fetch in epoch e1 at pin 9, and the
-   target path's next ones at the pins after it (extra_fetches of them); then the monitor reset,
-   two cycles. The pins of the cycle before the reset are captured in a reset cycle, so no fetch
-   is captured since the reset. pipe_empty is held low before the reset so that the monitor
-   never arms there: the session after the reset is the run's only one. Returns the pin after
-   the reset. */
-static int reset_after_branch3(int e0, int e1, int extra_fetches)
-{
-    uint64_t pc = PC0;
-    int i, rd = 0, after;
-    for (i = 0; i < 7; i++, pc += 4)
-        rd = flow3_cycle(i, pc, e0, rd);
-    fetch(7, pc + 4, e0);
-    issue(7, pc, BEQ(0, 0, 0x40), e0);
-    fire(7, 0, 0, 0);
-    writeback(7, rd, 6);
-    fire(8, 0, 1, pc + 0x40);
-    for (i = 0; i <= extra_fetches; i++)
-        fetch(9 + i, pc + 0x40 + 4 * (uint64_t)i, e1);
-    after = 10 + extra_fetches;
-    reset_at(after, 2);
-    s.busy_until = after;
-    return after;
-}
-
 /* One cycle of a three-stage core: pc issues, the one before it (destination prev_rd, 0 for
    none) completes with its write, and fetch_pc is fetched (0: no fetch). Returns the issued
    destination. */
@@ -1414,6 +1388,40 @@ static int flow3_fetching(int i, uint64_t pc, uint64_t fetch_pc, int epoch, int 
         writeback(i, prev_rd, (uint64_t)((i - 1) & 0x3ff));
     }
     return rd;
+}
+
+/* A correct three-stage core's flow from PC0 in epoch e0 (pins 0 to 6; the front end runs the
+   given number of instructions in front of the issue: each issue fetches pc + 4 * ahead), a
+   taken BEQ to +0x40 at PC0 + 0x1C (pin 7, fetching PC0 + 0x1C + 4 * ahead), its redirect at
+   pin 8 while the ahead instructions behind the branch wait (old epoch), the target's fetch in epoch e1 at pin 9, and
+   the target path's next ones at the pins after it (extra_fetches of them); then the monitor
+   reset, two cycles. The pins of the cycle before the reset are captured in a reset cycle, so no
+   fetch is captured since the reset. pipe_empty is held low before the reset so that the monitor
+   never arms there: the session after the reset is the run's only one. Returns the pin after
+   the reset. */
+static int reset_after_branch3_ahead(int e0, int e1, int ahead, int extra_fetches)
+{
+    uint64_t pc = PC0, run_ahead = 4 * (uint64_t)ahead;
+    int i, rd = 0, after;
+    for (i = 0; i < 7; i++, pc += 4)
+        rd = flow3_fetching(i, pc, pc + run_ahead, e0, rd);
+    fetch(7, pc + run_ahead, e0);
+    issue(7, pc, BEQ(0, 0, 0x40), e0);
+    fire(7, 0, 0, 0);
+    writeback(7, rd, 6);
+    fire(8, 0, 1, pc + 0x40);
+    for (i = 0; i <= extra_fetches; i++)
+        fetch(9 + i, pc + 0x40 + 4 * (uint64_t)i, e1);
+    after = 10 + extra_fetches;
+    reset_at(after, 2);
+    s.busy_until = after;
+    return after;
+}
+
+/* The same with the front end one ahead: PC0 + 0x20 alone waits behind the branch. */
+static int reset_after_branch3(int e0, int e1, int extra_fetches)
+{
+    return reset_after_branch3_ahead(e0, e1, 1, extra_fetches);
 }
 
 /* The figures of a clean session after the reset: armed, nothing raised or captured, the given
@@ -1588,6 +1596,135 @@ static int build_arm_undecided_stale(void)
     figure("triggers", 1);
     figure("sessions", 1);
     figure("retire_records", 11);
+    return 0;
+}
+
+/* A correct two-stage core whose front end runs two ahead of the issue: the flow from PC0 in
+   epoch 0 (pins 0 to 6, each issue fetching pc + 8), a taken BEQ to +0x40 at PC0 + 0x1C that
+   issues and redirects at pin 7 while PC0 + 0x24 is fetched, the target's fetch in epoch e1 at
+   pin 8 (PC0 + 0x20 and PC0 + 0x24 wait, old epoch), then the monitor reset with no fetch since.
+   The first old-epoch instruction issues and is killed in its own cycle: the kill row moves the
+   epoch in force to the working epoch + 1, e1, and resynchronises the path (its kill is no
+   skipped retire). The second issues and is killed in the next cycle: the issue row no longer
+   applies, so it is judged wrong-path against e1 and its kill is no retire either. The target
+   (fetched before the reset) issues with e1 and retires; the front end fetches again two cycles
+   later, in e1, which decides, and the target path runs on. No violation; the retires are the
+   target and the ten after it. */
+static int build_arm_undecided_two_old(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e0 = 0, e1 = 1 & (int)mask;
+    int i, rd, first = 11;
+    uint64_t pc = PC0, target = PC0 + 0x5C;
+    for (i = 0; i < 7; i++, pc += 4) {
+        rd = 1 + i % 7;
+        fetch(i, pc + 8, e0);
+        issue(i, pc, ADDI(rd, 0, i & 0x3ff), e0);
+        fire(i, 0, 0, 0);
+        writeback(i, rd, (uint64_t)(i & 0x3ff));
+    }
+    issue(7, pc, BEQ(0, 0, 0x40), e0);
+    fire(7, 0, 1, target);
+    fetch(7, pc + 8, e0);
+    fetch(8, target, e1);
+    reset_at(9, 2);
+    s.busy_until = 9;
+    /* pins 9 and 10: idle, pipe_empty high */
+    issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
+    fire(first, 1, 0, 0);
+    issue(first + 1, PC0 + 0x24, ADDI(5, 0, 1), e0);
+    fire(first + 1, 1, 0, 0);
+    issue(first + 2, target, ADDI(7, 0, 1), e1);
+    fire(first + 2, 0, 0, 0);
+    writeback(first + 2, 7, 1);
+    fetch(first + 5, target + 4, e1);
+    pc = target + 4;
+    for (i = first + 6; i < first + 16; i++)
+        pc = flow2_cycle(i, pc, e1);
+    clean_after_reset(i - 1, 11);
+    return 0;
+}
+
+/* A correct three-stage core whose front end runs three ahead of the issue, so that PC0 + 0x20,
+   + 0x24 and + 0x28 wait behind the taken branch (old epoch); the target and the one after it
+   are fetched in e1 before the monitor reset. After it, with no fetch, the first old one issues
+   (no evidence: the working epoch, taken as right-path for now); in the next cycle its kill
+   moves the epoch in force to e1 and resynchronises the path (it and the second old one, issuing
+   there, are wrong-path); the second's kill with the third's issue and the third's kill with
+   the target's issue change nothing more: both old ones are judged wrong-path against e1, the
+   target right-path. The front end fetches again from the issue after the target, in e1. No
+   violation; the retires are the target and the ten after it. */
+static int build_arm_undecided_three_old(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e0 = 0, e1 = 1 & (int)mask;
+    int first = reset_after_branch3_ahead(e0, e1, 3, 1) + 2, i, rd;
+    uint64_t target = PC0 + 0x5C, pc;
+    issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
+    fire(first + 1, 1, 0, 0);
+    issue(first + 1, PC0 + 0x24, ADDI(5, 0, 1), e0);
+    fire(first + 2, 1, 0, 0);
+    issue(first + 2, PC0 + 0x28, ADDI(4, 0, 1), e0);
+    fire(first + 3, 1, 0, 0);
+    issue(first + 3, target, ADDI(7, 0, 1), e1);
+    rd = 7;
+    for (i = first + 4, pc = target + 4; i < first + 14; i++, pc += 4)
+        rd = flow3_fetching(i, pc, pc + 4, e1, rd);
+    fire(i, 0, 0, 0);
+    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
+    clean_after_reset(i, 11);
+    return 0;
+}
+
+/* A faulty three-stage core, for the misjudgement the undecided path accepts. No old-epoch
+   instruction waits (the front end dropped it before the reset); the target and the next two
+   were fetched in e1 before the monitor reset, and nothing is fetched since. The target issues
+   first (working epoch e1, right) and is killed in the next cycle, where the next one (ADDI x5)
+   issues: the kill row moves the epoch in force to e1 + 1 and resynchronises the path, so the
+   kill is no skipped retire (no PCSEQ) and ADDI x5 is wrong-path. It retires with its write in
+   the next cycle, where a load (LW x3) issues, wrong-path as well: STALE_REG and PCSEQ (rule (c),
+   a wrong-path retire). In the cycle after, the fetch of the next one in e1 moves the epoch back
+   to e1 and decides the path; the load, in flight, stays wrong-path and retires with its write
+   two cycles later: STALE_REG and PCSEQ again. The instruction fetched there issues with that
+   retire, right-path, sets the expected PC and the target path runs clean from it. */
+static int build_arm_undecided_bad_kill(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e0 = 0, e1 = 1 & (int)mask;
+    int first = reset_after_branch3(e0, e1, 2) + 2, i, rd;
+    uint64_t target = PC0 + 0x5C, pc;
+    issue(first, target, ADDI(7, 0, 1), e1);
+    fire(first + 1, 1, 0, 0);                       /* the fault: a right-path kill */
+    issue(first + 1, target + 4, ADDI(5, 0, 2), e1);
+    fire(first + 2, 0, 0, 0);
+    writeback(first + 2, 5, 2);
+    issue(first + 2, target + 8, LW(3, 0, 0), e1);
+    expect(first + 2, CL_STALE_REG | CL_PCSEQ);
+    fetch(first + 3, target + 12, e1);              /* decides: the epoch back to e1 */
+    dmem(first + 4, 0);
+    fire(first + 5, 0, 0, 0);
+    writeback(first + 5, 3, 0x33);
+    expect(first + 5, CL_STALE_REG | CL_PCSEQ);
+    issue(first + 5, target + 12, ADDI(6, 0, 3), e1);
+    fetch(first + 5, target + 16, e1);
+    rd = 6;
+    for (i = first + 6, pc = target + 16; i < first + 16; i++, pc += 4)
+        rd = flow3_fetching(i, pc, pc + 4, e1, rd);
+    fire(i, 0, 0, 0);
+    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
+    checkpoint(i + 4, S_STATE | S_CAPTURE, S_ARMED | S_CAPTURE);
+    checkpoint_at(i + 5, R_STICKY, 0x1ffu, CL_STALE_REG | CL_PCSEQ);
+    checkpoint_at(i + 6, R_CAP_CLASS, 0x1ffu, CL_STALE_REG | CL_PCSEQ);
+    checkpoint_at(i + 7, R_CAP_PC_LO, 0xffffffffu, (uint32_t)(target + 4));
+    checkpoint_at(i + 8, R_CAP_INSTR, 0xffffffffu, ADDI(5, 0, 2));
+    checkpoint_at(i + 9, R_COUNT1, 0xffffffffu, 2);
+    checkpoint_at(i + 10, R_COUNT4, 0xffffffffu, 2);
+    /* the two wrong-path retires, the instruction fetched at the decision and the ten after it */
+    checkpoint_at(i + 11, R_RETIRED_LO, 0xffffffffu, 13);
+    at(i + 11 + 9 * HOLD_CYCLES);
+    figure("triggers", 1);
+    figure("sessions", 1);
+    figure("retire_records", 13);
     return 0;
 }
 
@@ -1894,6 +2031,12 @@ int script_build(const char *name, const script_config_t *cfg)
         rc = build_arm_undecided_redirect();
     else if (strcmp(name, "arm_undecided_stale") == 0)
         rc = build_arm_undecided_stale();
+    else if (strcmp(name, "arm_undecided_two_old") == 0)
+        rc = build_arm_undecided_two_old();
+    else if (strcmp(name, "arm_undecided_three_old") == 0)
+        rc = build_arm_undecided_three_old();
+    else if (strcmp(name, "arm_undecided_bad_kill") == 0)
+        rc = build_arm_undecided_bad_kill();
     else if (strcmp(name, "unknown_wb") == 0)
         rc = build_unknown_wb();
     else if (strcmp(name, "fuzz") == 0)
