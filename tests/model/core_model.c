@@ -21,6 +21,7 @@
 #define WRONG_TARGET_SKEW 8                      /* a wrong static target, two instructions past the real one */
 #define MISDIRECT_SKEW    4                      /* a misdirected fetch lands one instruction past the target */
 #define SPURIOUS_WB_DATA  0x5a5a5a5au
+#define STALL_QUEUE_LIMIT 2                      /* a stalled front end's queue behind decode: three wait in all */
 
 enum { MEM_NONE = 0, MEM_LOAD = 1, MEM_STORE = 2 };
 /* where the specification's scoreboard puts an issue */
@@ -98,6 +99,8 @@ static struct {
     unsigned       fetch_epoch;
     fetched_t      fetched;          /* fetch-to-decode register (fetch-to-execute on two stages) */
     fetched_t      buffered;         /* a redirect's target, fetched behind an old-epoch instruction kept in decode */
+    fetched_t      queued[STALL_QUEUE_LIMIT]; /* fetched behind 'fetched' (and before 'buffered') in a stall */
+    int            queued_count;
     int            hold_stale;       /* percent: decode waits on an old-epoch instruction while a redirect is pending */
     uint32_t       hold_rng;
     int            stall_phase;      /* STALL_*: which of decode and fetch wait in this cycle */
@@ -105,6 +108,9 @@ static struct {
     int            stall_empty_left; /* STALL_DECODE: pipe_empty cycles still to wait */
     int            stall_fetch_left; /* fetch resumes this many cycles after decode */
     int            stall_buffer_free; /* the buffered target may move to decode while fetch waits */
+    int            stall_queue_room; /* entries 'queued' may take in this stall (0: fetch waits at once) */
+    int            stall_run_left;   /* STALL_DECODE: cycles still to come in which fetch runs on into the queue */
+    int            stall_fetch_runs; /* this cycle is one of them */
     uint32_t       stall_rng;
     unsigned       exec_epoch;
     int            halted;
@@ -605,6 +611,7 @@ static void stop_on_error(const char *what, uint64_t pc)
     core.pending = 0;
     core.fetched.valid = 0;
     core.buffered.valid = 0;
+    core.queued_count = 0;
 }
 
 /* A legal decode stall: an instruction fetched before a pending redirect waits in decode, so
@@ -646,6 +653,9 @@ static void stall_advance(int pipe_empty)
     }
     if (core.stall_phase == STALL_FETCH && core.stall_fetch_left-- == 0)
         core.stall_phase = STALL_OFF;
+    core.stall_fetch_runs = core.stall_phase == STALL_DECODE && core.stall_run_left > 0;
+    if (core.stall_run_left > 0)
+        core.stall_run_left--;
 }
 
 static int decode_stalled(void) { return core.stall_phase == STALL_DECODE; }
@@ -1060,32 +1070,68 @@ static void stage_decode_three(tap_pins_t *pins, cycle_info_t *info)
         core.deep_fill = 0;
 }
 
+/* The next sequential fetch, in the fetch epoch, into one front-end register. */
+static void fetch_into(fetched_t *dest, tap_pins_t *pins)
+{
+    pins->fetch_valid = 1;
+    pins->fetch_pc = core.fetch_pc;
+    pins->fetch_epoch = (uint8_t)core.fetch_epoch;
+    dest->valid = 1;
+    dest->pc = core.fetch_pc;
+    dest->instr = fetch_word(core.fetch_pc);
+    dest->epoch = core.fetch_epoch;
+    core.fetch_pc = to_xlen(core.fetch_pc + 4);
+}
+
+/* In the first cycles of a stall with a queue, fetch runs on behind decode while the queue has
+   room and no target waits in the buffer (which must stay the youngest). */
+static int stall_queue_fetches(void)
+{
+    int held = core.fetched.valid ? 1 + core.queued_count : 0;
+    return core.stall_fetch_runs && !core.buffered.valid && held < 1 + core.stall_queue_room;
+}
+
 /* Fetch predicts PC + 4; a redirect's target is fetched REDIRECT_LAT cycles after it, and
    until then fetch runs on sequentially with the old epoch. A front-end stall holds the
-   sequential fetches (and, as drawn, the buffer), never a redirect's target fetch. */
+   sequential fetches (and, as drawn, the buffer), never a redirect's target fetch; a stall with
+   a queue lets them run on during its first cycles. Decode takes 'fetched', then the queue in
+   its order, then the buffer, which is fetch order. */
 static void stage_fetch(tap_pins_t *pins)
 {
     int keep = 0;
     int stalled = core.stall_phase != STALL_OFF;
+    int target_due = core.pending && core.cycle == core.target_fetch_cycle;
     if (core.halted)
         return;
+    if (!core.fetched.valid && core.queued_count > 0) {
+        core.fetched = core.queued[0];
+        memmove(&core.queued[0], &core.queued[1], sizeof core.queued[0] * (size_t)(core.queued_count - 1));
+        core.queued_count--;
+    }
     if (core.buffered.valid && !core.fetched.valid && (!stalled || core.stall_buffer_free)) {
         core.fetched = core.buffered;
         core.buffered.valid = 0;
         return;
     }
-    if (stalled && !(core.pending && core.cycle == core.target_fetch_cycle))
+    if (stalled && !target_due) {
+        if (stall_queue_fetches())
+            fetch_into(core.fetched.valid ? &core.queued[core.queued_count++] : &core.fetched, pins);
         return;
-    if (core.pending && core.cycle == core.target_fetch_cycle) {
-        /* The redirect fetch drops fetch's own old-epoch instruction that decode has not taken,
-           or, in the front end that keeps it, fetches the target into the buffer behind it. */
-        keep = core.hold_stale > 0 && core.fetched.valid && !core.misdirect;
-        if (!keep)
+    }
+    if (target_due) {
+        /* The redirect fetch drops fetch's own old-epoch instructions that decode has not taken,
+           or, in the front end that keeps them (and in a stall with a queue), fetches the target
+           into the buffer behind them. */
+        keep = (core.hold_stale > 0 || (stalled && core.stall_queue_room > 0)) && core.fetched.valid &&
+               !core.misdirect;
+        if (!keep) {
             core.fetched.valid = 0;
+            core.queued_count = 0;
+        }
         core.fetch_epoch = core.exec_epoch;
-        pins->fetch_valid = 1;
-        pins->fetch_epoch = (uint8_t)core.fetch_epoch;
         if (core.misdirect) {
+            pins->fetch_valid = 1;
+            pins->fetch_epoch = (uint8_t)core.fetch_epoch;
             pins->fetch_pc = to_xlen(core.redirect_target + MISDIRECT_SKEW);
             core.misdirect = 0;
             core.target_fetch_cycle = core.cycle + 1;
@@ -1095,24 +1141,8 @@ static void stage_fetch(tap_pins_t *pins)
         core.pending = 0;
     } else if (core.fetched.valid) {
         return;
-    } else {
-        pins->fetch_valid = 1;
-        pins->fetch_epoch = (uint8_t)core.fetch_epoch;
     }
-    pins->fetch_pc = core.fetch_pc;
-    if (keep) {
-        core.buffered.valid = 1;
-        core.buffered.pc = core.fetch_pc;
-        core.buffered.instr = fetch_word(core.fetch_pc);
-        core.buffered.epoch = core.fetch_epoch;
-        core.fetch_pc = to_xlen(core.fetch_pc + 4);
-        return;
-    }
-    core.fetched.valid = 1;
-    core.fetched.pc = core.fetch_pc;
-    core.fetched.instr = fetch_word(core.fetch_pc);
-    core.fetched.epoch = core.fetch_epoch;
-    core.fetch_pc = to_xlen(core.fetch_pc + 4);
+    fetch_into(keep ? &core.buffered : &core.fetched, pins);
 }
 
 /* Drops the fired entries, keeping the armed order (the first armed of a kind fires first). */
@@ -1392,11 +1422,17 @@ void core_stall_front_end(int min_cycles)
        after it (0: it fetches in the cycle of the first issue) */
     static const int empty_waits[] = { 0, 0, 1, 2, 4, 9 };
     static const int fetch_waits[] = { 0, 1, 2, 3, 5 };
+    /* the queue's room: none in half of the stalls, else one or two behind decode's register */
+    static const int queue_rooms[] = { 0, 0, 1, 2 };
     core.stall_phase = STALL_DECODE;
     core.stall_min_left = min_cycles < 0 ? 0 : min_cycles;
     core.stall_empty_left = empty_waits[stall_random() % (sizeof empty_waits / sizeof empty_waits[0])];
     core.stall_fetch_left = fetch_waits[stall_random() % (sizeof fetch_waits / sizeof fetch_waits[0])];
     core.stall_buffer_free = (int)(stall_random() % 2u);
+    core.stall_queue_room = queue_rooms[stall_random() % (sizeof queue_rooms / sizeof queue_rooms[0])];
+    /* fetch runs on only through the first min_cycles (the testbench's reset), so that none
+       of the queue's fetches is seen before the first issue */
+    core.stall_run_left = core.stall_queue_room > 0 ? core.stall_min_left : 0;
 }
 
 int  core_pass(void)             { return core.pass; }

@@ -103,8 +103,11 @@ void     core_set_hold_stale(int percent);
    decode and fetch wait for at least min_cycles cycles and until the pipe has drained, decode
    resumes in a drawn pipe_empty cycle (the first to the tenth), and fetch a drawn 0 to 5 cycles
    after it; a target buffered behind an old-epoch instruction waits with fetch in half of the
-   stalls. A redirect's target is still fetched in its cycle; the draws come from a generator of
-   the model's own, seeded by the config's seed. */
+   stalls. In half of the stalls fetch runs on through the first min_cycles cycles into a queue of
+   one or two instructions behind decode's (three wait in all), and the redirect's target is
+   fetched behind what waits, so that two or three old-epoch instructions may issue, and be
+   killed, before the target. A redirect's target is still fetched in its cycle; the draws come
+   from a generator of the model's own, seeded by the config's seed. */
 void     core_stall_front_end(int min_cycles);
 int      core_pass(void);                  /* the pass now running, from 0 */
 int      core_untracked(void);             /* a gap open or the fallback (STATUS.UNTRACKED) as the model follows it */

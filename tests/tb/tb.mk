@@ -353,7 +353,8 @@ $(foreach script,arm_reenable unknown_wb,$(eval $(call tb_test,small,script_$(sc
 # resets of 1 to 3 cycles at random points, half of them right after a taken redirect, while the
 # core runs; around three in four of the resets the core's front end stalls as in a debug halt
 # (+reset_stall=75: decode and fetch wait through the reset and until the pipe has drained, then
-# resume at drawn offsets), so that the first issue after the reset often comes with no fetch
+# resume at drawn offsets; in half the stalls one or two more old-epoch instructions queue behind
+# the one in decode), so that the first issue after the reset often comes with no fetch
 # captured since it, the specification's undecided path. tb_arm_probe.sv fails the run on any
 # violation pulse, counts the arming events by their first issue and the undecided paths by
 # their first evidence. At EPOCH_W 1 (REDIRECT_LAT 1), 3 and 4 (REDIRECT_LAT 3), each run arming
@@ -402,13 +403,14 @@ TB_ARM_SWEEP := $(filter-out $(TB_ARM_SAVED),$(TEST_RESULTS))
 TEST_RESULTS := $(TB_ARM_SAVED)
 
 # $(call tb_arm_totals,label,results): the sum of the probe's counts over the runs' logs
-tb_arm_totals = grep -h "^arm probe: \(arming\|old-epoch\|undecided\)" $(subst $(RESULTS)/,$(LOGS)/,$(2:.result=.log)) | \
+tb_arm_totals = grep -h "^arm probe: \(arming\|old-epoch\|undecided\|resynchronised\)" $(subst $(RESULTS)/,$(LOGS)/,$(2:.result=.log)) | \
 	  tr -c '0-9\n' ' ' | \
 	  awk 'NF == 7 { a += $$1; r += $$2; d += $$3; f += $$5; i += $$6; x += $$7; } \
 	  NF == 5 { o += $$1; od += $$2; v += $$3; s += $$4; u += $$5; } \
 	  NF == 8 { p += $$1; po += $$2; e1 += $$3; e2 += $$4; e3 += $$5; e4 += $$6; e5 += $$7; e6 += $$8; } \
-	  END { printf "$(1): %d runs, arming events %d (%d after a monitor reset, %d near a redirect), first issues %d (%d in the arming cycle, %d of another epoch than the fetch side); old-epoch first issues %d (%d near a redirect); undecided paths %d (%d of an old epoch), first evidence: a fetch in the first issue'"'"'s cycle %d, a later fetch %d, a younger issue of another epoch %d, a kill %d, a right-path redirect %d, none %d; false violations %d in %d sessions (%d with an undecided path)\n", \
-	    $(words $(2)), a, r, d, f, i, x, o, od, p, po, e1, e2, e3, e4, e5, e6, v, s, u }'
+	  NF == 9 { ri += $$1; rk += $$2; rb += $$3; rf += $$4; rr += $$5; rn += $$6; mu += $$7; m3 += $$8; md += $$9; } \
+	  END { printf "$(1): %d runs, arming events %d (%d after a monitor reset, %d near a redirect), first issues %d (%d in the arming cycle, %d of another epoch than the fetch side); old-epoch first issues %d (%d near a redirect); undecided paths %d (%d of an old epoch), first evidence: a fetch in the first issue'"'"'s cycle %d, a later fetch %d, a younger issue of another epoch %d, a kill %d, a right-path redirect %d, none %d; false violations %d in %d sessions (%d with an undecided path); resynchronised undecided paths: by an issue %d, by a kill %d (%d with an issue of another epoch behind it), then decided by a later fetch %d, a right-path redirect %d, none %d; two or more old-epoch first issues in a row: undecided paths %d (%d with three or more), decided paths %d\n", \
+	    $(words $(2)), a, r, d, f, i, x, o, od, p, po, e1, e2, e3, e4, e5, e6, v, s, u, ri, rk, rb, rf, rr, rn, mu, m3, md }'
 .PHONY: tb-arming-probe
 tb-arming-probe: $(TB_ARM_SWEEP)
 	@cat $(TB_ARM_SWEEP) | sort | uniq -c; \

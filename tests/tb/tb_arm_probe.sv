@@ -1,7 +1,8 @@
 // Arming probe, bound into the top-level testbench: on a fault-free run every violation pulse is
 // false, whatever the reference predicts, and fails the run. It counts the arming events by their
-// first issue and, for a first issue with no fetch captured since the monitor reset (the
-// specification's undecided path), the first evidence on the pins after it. On with +arm_probe.
+// first issue and its old-epoch issues in a row; for a first issue with no fetch captured since
+// the monitor reset (the specification's undecided path), the first evidence on the pins after
+// it and, for a resynchronised path, what decides it. On with +arm_probe.
 
 module tb_arm_probe #(
     parameter int XLEN         = 32,
@@ -59,6 +60,15 @@ module tb_arm_probe #(
     bit [7:0] false_classes;
     bit resolved;
     bit old_epoch;  // the core drops it: it completes with kill
+    // the issues from the first on that complete with kill, in a row (the old-epoch ones that
+    // waited), counted until the first completion without kill
+    int unsigned old_in_row;
+    bit row_open;
+    // after a resynchronisation (first evidence an issue or a kill): the epoch then in force,
+    // an issue of another epoch behind it before the path was decided, and what decided it
+    bit [EPOCH_W-1:0] resync_epoch;
+    bit issue_behind_resync;
+    evidence_t decided_by;  // EV_FETCH_LATER, EV_REDIRECT or EV_SESSION_END; EV_NONE while open
   } first_issue_t;
 
   typedef struct {
@@ -104,6 +114,9 @@ module tb_arm_probe #(
   longint last_redirect;
   // the session whose undecided path has had no evidence yet, -1 for none
   int watched;
+  // the session whose undecided path is resynchronised and not yet decided, -1 for none
+  int resynced;
+  int row_watch[$];  // sessions whose first issue's run of killed issues is still open
   first_issue_t first[int];
   violation_t pending[$];
   // figures
@@ -111,6 +124,8 @@ module tb_arm_probe #(
   longint first_old, first_old_after_redirect, first_epoch_differs;
   longint undecided, undecided_old, evidence_count[EV_COUNT];
   longint false_pulses, false_sessions, false_undecided_sessions, false_reported;
+  longint resync_by_issue, resync_by_kill, resync_issue_behind, resync_decided[EV_COUNT];
+  longint several_old_undecided, three_old_undecided, several_old_decided;
   int min_arms, min_undecided;
 
   initial begin
@@ -135,6 +150,14 @@ module tb_arm_probe #(
     arm_cycle = 0;
     arm_near_redirect = 0;
     watched = -1;
+    resynced = -1;
+    resync_by_issue = 0;
+    resync_by_kill = 0;
+    resync_issue_behind = 0;
+    foreach (resync_decided[k]) resync_decided[k] = 0;
+    several_old_undecided = 0;
+    three_old_undecided = 0;
+    several_old_decided = 0;
     arms = 0;
     arms_after_reset = 0;
     arms_after_redirect = 0;
@@ -183,7 +206,12 @@ module tb_arm_probe #(
   function automatic string undecided_text(input first_issue_t f);
     string text = "undecided path: no fetch captured since the reset; first evidence ";
     if (f.evidence == EV_NONE) return {text, "none yet"};
-    return {text, $sformatf("%s at cycle %0d", evidence_name(f.evidence), f.evidence_cycle)};
+    text = {text, $sformatf("%s at cycle %0d", evidence_name(f.evidence), f.evidence_cycle)};
+    if (f.evidence != EV_YOUNGER && f.evidence != EV_KILL) return text;
+    text = {text, $sformatf(", resynchronised to epoch %0d", f.resync_epoch)};
+    if (f.issue_behind_resync) text = {text, ", an issue of another epoch behind it"};
+    if (f.decided_by == EV_NONE) return {text, ", not decided yet"};
+    return {text, ", then ", evidence_name(f.decided_by)};
   endfunction
 
   // Every pulse of a fault-free run is false: counted, the first ones reported with their
@@ -239,11 +267,64 @@ module tb_arm_probe #(
     pending = keep;
   endfunction
 
+  // The first evidence of the watched path. An issue of another epoch or a kill resynchronises
+  // it: from the next cycle on only a fetch or a right-path redirect decides it.
   function automatic void settle(input evidence_t e);
     first[watched].evidence = e;
     first[watched].evidence_cycle = cycle;
     evidence_count[e]++;
+    if (e == EV_YOUNGER || e == EV_KILL) begin
+      first[watched].resync_epoch = (e == EV_YOUNGER) ? cap_issue_epoch : first[watched].epoch + 1'b1;
+      if (e == EV_YOUNGER) resync_by_issue++;
+      else resync_by_kill++;
+      resynced = watched;
+    end
     watched = -1;
+  endfunction
+
+  function automatic void decide_resynced(input evidence_t e);
+    first[resynced].decided_by = e;
+    resync_decided[e]++;
+    resynced = -1;
+  endfunction
+
+  // One capture cycle of a resynchronised path after the cycle of its resynchronisation: a
+  // right-path redirect or a fetch decides it; an issue of another epoch than the one in force
+  // is judged against it (an old-epoch instruction still waiting behind, on a correct core).
+  function automatic void watch_resynced();
+    if (cap_exec_fire && cap_exec_redirect && !cap_exec_kill) decide_resynced(EV_REDIRECT);
+    else if (cap_fetch_valid) decide_resynced(EV_FETCH_LATER);
+    else if (cap_issue_valid && cap_issue_epoch != first[resynced].resync_epoch &&
+             !first[resynced].issue_behind_resync) begin
+      first[resynced].issue_behind_resync = 1;
+      resync_issue_behind++;
+    end
+  endfunction
+
+  // The killed issues in a row from a session's first issue, from the completions on the pins;
+  // returns 1 once the row has ended (a completion without kill).
+  function automatic bit advance_row(input int s);
+    forever begin
+      automatic int unsigned id = first[s].id + first[s].old_in_row;
+      automatic int slot = int'(id % RING);
+      if (!ring_valid[slot] || ring_id[slot] != id) return 0;
+      if (!ring_kill[slot]) begin
+        close_row(s);
+        return 1;
+      end
+      first[s].old_in_row++;
+    end
+  endfunction
+
+  function automatic void close_row(input int s);
+    if (!first[s].row_open) return;
+    first[s].row_open = 0;
+    if (first[s].old_in_row < 2) return;
+    if (first[s].fetch_seen) several_old_decided++;
+    else begin
+      several_old_undecided++;
+      if (first[s].old_in_row >= 3) three_old_undecided++;
+    end
   endfunction
 
   // One capture cycle of an undecided path with no evidence yet, the first issue's own included:
@@ -279,6 +360,7 @@ module tb_arm_probe #(
         awaiting_first = 0;
         armed_since_reset = 0;
         if (watched >= 0) settle(EV_SESSION_END);
+        if (resynced >= 0) decide_resynced(EV_SESSION_END);
       end else begin
         if (cap_decode_fire !== cap_issue_valid)
           $fatal(
@@ -301,7 +383,9 @@ module tb_arm_probe #(
         end else begin
           awaiting_first = 0;
           if (watched >= 0) settle(EV_SESSION_END);
+          if (resynced >= 0) decide_resynced(EV_SESSION_END);
         end
+        if (resynced >= 0) watch_resynced();
         if (watched >= 0) watch_cycle(0);
         if (awaiting_first && cap_issue_valid) begin
           automatic first_issue_t f;
@@ -321,7 +405,13 @@ module tb_arm_probe #(
           f.false_classes = 0;
           f.resolved = 0;
           f.old_epoch = 0;
+          f.old_in_row = 0;
+          f.row_open = 1;
+          f.resync_epoch = 0;
+          f.issue_behind_resync = 0;
+          f.decided_by = EV_NONE;
           first[session] = f;
+          row_watch.push_back(session);
           awaiting_first = 0;
           first_issues++;
           if (arm_start) first_in_arming_cycle++;
@@ -362,6 +452,9 @@ module tb_arm_probe #(
         end
         if (tap_exec_redirect && !tap_exec_kill) last_redirect = cycle;
       end
+      for (int k = row_watch.size() - 1; k >= 0; k--) begin
+        if (advance_row(row_watch[k])) row_watch.delete(k);
+      end
       cap_issue_valid = rst_n && tap_decode_fire;
       cap_issue_pc = tap_decode_pc;
       cap_issue_epoch = tap_decode_epoch;
@@ -379,6 +472,8 @@ module tb_arm_probe #(
     if (enabled) begin
       foreach (pending[k]) judge(pending[k]);
       if (watched >= 0) settle(EV_SESSION_END);
+      if (resynced >= 0) decide_resynced(EV_SESSION_END);
+      foreach (row_watch[k]) close_row(row_watch[k]);
       foreach (first[s]) if (first[s].false_classes != 0 && !first[s].fetch_seen) report_session(s);
       $display(
           "arm probe: arming events %0d (%0d first after a monitor reset, %0d within %0d cycles of a taken redirect); first issues %0d (%0d in the arming cycle, %0d of another epoch than the captured fetch side)",
@@ -393,6 +488,12 @@ module tb_arm_probe #(
           undecided, undecided_old, evidence_count[EV_FETCH_OWN], evidence_count[EV_FETCH_LATER],
           evidence_count[EV_YOUNGER], evidence_count[EV_KILL], evidence_count[EV_REDIRECT],
           evidence_count[EV_SESSION_END]);
+      // a line of its own, so that the lines above keep their figures
+      $display(
+          "arm probe: resynchronised undecided paths: by an issue %0d, by a kill %0d (%0d with an issue of another epoch than the one in force behind it before the decision), then decided by a later fetch %0d, a right-path redirect %0d, none before the session's end %0d; two or more old-epoch first issues in a row: undecided paths %0d (%0d with three or more), decided paths %0d",
+          resync_by_issue, resync_by_kill, resync_issue_behind, resync_decided[EV_FETCH_LATER],
+          resync_decided[EV_REDIRECT], resync_decided[EV_SESSION_END], several_old_undecided,
+          three_old_undecided, several_old_decided);
       if (false_pulses > 0)
         $fatal(1, "arm probe: a fault-free run raised %0d violation pulses", false_pulses);
       // +arm_probe_min=N: a run that armed fewer times probed too little

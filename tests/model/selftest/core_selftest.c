@@ -3,7 +3,8 @@
    tap contract on every cycle; then each fault kind, checking its ground truth against the pins;
    then repeated passes, and faults placed back to back, in pairs, on spare-slot entries and in
    the untracked mode, with the model's overrun bits checked against this checker's own view;
-   then the front end that holds an old-epoch instruction until pipe_empty. */
+   then the front end that holds an old-epoch instruction until pipe_empty, and the front end
+   that stalls as around a monitor reset, with two or three old-epoch instructions waiting. */
 #include "core_model.h"
 #include "core_decode.h"
 
@@ -22,6 +23,7 @@
 #define SPEC_FAULT_LIMIT 4
 #define PASSES           3          /* the multi-pass runs */
 #define HOLD_STALE       50         /* percent of the redirect-pending cycles decode holds an old-epoch instruction */
+#define STALL_GAP        40         /* the front-end stall runs: cycles from one stall to the next, on average */
 
 /* ---- a pin-level checker after the specification's monitor rules --------------------------- */
 
@@ -394,6 +396,10 @@ typedef struct {
     int      any_flag;
     int      reached_untracked;    /* the checker saw the untracked mode */
     int      old_epoch_at_empty;   /* issues at pipe_empty of another epoch than the last fetch */
+    int      stalls;               /* front-end stalls asked for */
+    int      old_runs_two;         /* such an issue with at least one more of another epoch than the
+                                      last fetch right behind it */
+    int      old_runs_three;       /* ... at least two more */
 } run_result_t;
 
 static void describe(char *out, size_t size, const char *path, const core_config_t *cfg)
@@ -435,6 +441,7 @@ static int expected_class(fault_kind_t k)
 typedef struct {
     int          passes;
     int          hold_stale;
+    int          stall_gap;        /* front-end stalls about every this many cycles (0: none) */
     int          count;
     fault_kind_t kind[SPEC_FAULT_LIMIT];
     uint64_t     not_before[SPEC_FAULT_LIMIT];
@@ -477,12 +484,32 @@ static int spec_blind(const fault_record_t *rec)
            (rec->situation & FAULT_AT_UNTRACKED_INSTR) != 0;
 }
 
+static uint32_t stall_draw(uint32_t *state)
+{
+    *state ^= *state << 13;
+    *state ^= *state >> 17;
+    *state ^= *state << 5;
+    return *state;
+}
+
+/* Closes a run of issues of another epoch than the last fetch that began at pipe_empty. */
+static void close_old_run(run_result_t *result, int *old_run)
+{
+    result->old_runs_two += *old_run >= 2;
+    result->old_runs_three += *old_run >= 3;
+    *old_run = 0;
+}
+
 static void run_spec(const char *path, const core_config_t *cfg, const run_spec_t *spec, run_result_t *result)
 {
     checker_t ck;
     tap_pins_t pins;
     const char *err;
     int strict = spec->count == 0;
+    /* the stalls as the testbench asks for them around a monitor reset of 1 to 3 cycles, half of
+       them right after a taken redirect */
+    uint32_t stall_state = cfg->seed * 2654435761u + 1u;
+    int stall_countdown = spec->stall_gap, stall_at_redirect = 0, after_redirect = 0, old_run = 0;
 
     memset(result, 0, sizeof *result);
     memset(cycle_classes, 0, sizeof cycle_classes);
@@ -499,9 +526,21 @@ static void run_spec(const char *path, const core_config_t *cfg, const run_spec_
         uint64_t now = core_cycle();
         int records_before = core_fault_count();
         unsigned cls;
+        int old_issue;
+        if (spec->stall_gap > 0 && --stall_countdown <= 0 && (!stall_at_redirect || after_redirect)) {
+            core_stall_front_end(1 + (int)(stall_draw(&stall_state) % 3u));
+            result->stalls++;
+            stall_countdown = spec->stall_gap / 2 + (int)(stall_draw(&stall_state) % (uint32_t)spec->stall_gap);
+            stall_at_redirect = (int)(stall_draw(&stall_state) % 2u);
+        }
         core_step(&pins);
-        result->old_epoch_at_empty += pins.pipe_empty && pins.decode_fire && ck.fetched_any &&
-                                      (pins.decode_epoch & ck.epoch_mask) != ck.last_fetch_epoch;
+        after_redirect = pins.exec_fire && pins.exec_redirect && !pins.exec_kill;
+        old_issue = pins.decode_fire && ck.fetched_any && (pins.decode_epoch & ck.epoch_mask) != ck.last_fetch_epoch;
+        result->old_epoch_at_empty += pins.pipe_empty && old_issue;
+        if (old_issue && (old_run > 0 || pins.pipe_empty))
+            old_run++;
+        else if (pins.decode_fire)
+            close_old_run(result, &old_run);
         cls = check_cycle(&ck, now, &pins);
         result->reached_untracked |= ck.untracked;
         for (int i = records_before; i < core_fault_count(); i++)
@@ -631,6 +670,7 @@ int main(int argc, char **argv)
     int fired_two_stage[FAULT_KIND_COUNT] = { 0 };
     int deep_untracked = 0;
     int hold_old_epoch = 0;
+    int stall_runs_two = 0, stall_runs_three = 0, stall_count = 0;
     int fired_places[3] = { 0 }, untracked_faults = 0, spare_faults = 0;
     char name[512];
 
@@ -889,6 +929,44 @@ int main(int argc, char **argv)
                 }
                 hold_old_epoch += result.old_epoch_at_empty;
             }
+
+        /* The front end that stalls as around a monitor reset (with the hold in the runs at
+           REDIRECT_LAT 2): a fault-free run on the tap contract and the monitor rules, the
+           program's own result, and the stalls with two or three old-epoch instructions waiting
+           that issue first at pipe_empty. */
+        for (int stages = 2; stages <= 3; stages++)
+            for (int lat = 1; lat <= 3; lat++) {
+                core_config_t cfg;
+                run_spec_t spec;
+                memset(&cfg, 0, sizeof cfg);
+                memset(&spec, 0, sizeof spec);
+                cfg.xlen = xlen;
+                cfg.stages = stages;
+                cfg.bypass = 3 - lat;
+                cfg.redirect_lat = lat;
+                cfg.sb_size = stages == 2 ? 1 : 2 + lat;
+                cfg.sb_spare = 1;
+                cfg.epoch_w = lat == 1 ? 1 : lat;
+                cfg.mem_lat_max = lat;
+                cfg.seed = 1301u + (unsigned)(stages * 3 + lat);
+                spec.passes = 2;
+                spec.hold_stale = lat == 2 ? HOLD_STALE : 0;
+                spec.stall_gap = STALL_GAP;
+                runs++;
+                run_spec(path, &cfg, &spec, &result);
+                describe(name, sizeof name, path, &cfg);
+                if (!result.ok) {
+                    printf("FAIL %s front-end stalls: %s\n", name, result.why);
+                    failures++;
+                } else if (memcmp(base.regs, result.regs, sizeof result.regs) != 0 ||
+                           result.retired != 2 * base.retired) {
+                    printf("FAIL %s front-end stalls: state or retire count differs from one pass\n", name);
+                    failures++;
+                }
+                stall_count += result.stalls;
+                stall_runs_two += result.old_runs_two;
+                stall_runs_three += result.old_runs_three;
+            }
     }
     printf("placed faults fired: %d back to back, %d paired; %d on untracked instructions, %d on spare-slot "
            "entries\n", fired_places[FAULT_PLACE_BACK_TO_BACK], fired_places[FAULT_PLACE_WITH_OTHER],
@@ -917,6 +995,12 @@ int main(int argc, char **argv)
     printf("hold_stale %d: %d old-epoch issues at pipe_empty\n", HOLD_STALE, hold_old_epoch);
     if (hold_old_epoch == 0) {
         printf("FAIL hold_stale never issued an old-epoch instruction at pipe_empty\n");
+        failures++;
+    }
+    printf("front-end stalls %d: %d with two or more old-epoch instructions issuing first at pipe_empty "
+           "(%d with three)\n", stall_count, stall_runs_two, stall_runs_three);
+    if (stall_runs_two == 0 || stall_runs_three == 0) {
+        printf("FAIL the front-end stalls never issued two and three old-epoch instructions at pipe_empty\n");
         failures++;
     }
     /* on two stages a RAW fault is an issue behind a waiting load */
