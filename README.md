@@ -127,8 +127,8 @@ that measured them.
   (the fetch side is on the right path at pipe_empty, while an instruction fetched before
   the last redirect may still wait to issue) and is judged against it; with no fetch
   captured since reset the path is undecided until a fetch or a right-path redirect
-  decides it, a younger issue of another epoch or a kill moving the epoch meanwhile and
-  marking every stored entry wrong-path; a register write in
+  decides it, and the first younger issue of another epoch or kill meanwhile moves the
+  epoch once and marks every stored entry wrong-path; a register write in
   the completion of an instruction outside the decoded subset (a CSR read, an M-extension
   result) is accepted, not ORPHAN.
 - New in 1.1 (the specification's sections "The shadow scoreboard" and "Arming"):
@@ -166,19 +166,23 @@ that measured them.
   `tb/*/script_unknown_wb`); a monitor reset while the front end waits behind a taken
   branch, the old-epoch instruction issuing first after 0, 2 and 9 idle pipe_empty cycles
   (`tb/*/script_arm_stall_*`), the undecided path resynchronised by a younger issue and
-  by a kill, decided by a right-path redirect, and a stale write after it is decided
+  by a kill, decided by a right-path redirect, two and three old-epoch instructions
+  waiting, a faulty core's right-path kill, and a stale write after the path is decided
   (`tb/*/script_arm_undecided_*`); an arming probe (`tb/*/arm_probe_*`; 170 more runs
   over every program, both pipelines and EPOCH_W 1 to 4 in `make tb-arming-probe`):
   fault-free programs with CTRL.ENABLE written 0 then 1 and monitor resets at random
   points, half right after a taken redirect, where any violation pulse fails the run;
-  around three in four resets stall the core model's front end as a debug halt does, so
+  around three in four resets stall the core model's front end as a debug halt does
+  (in half of them with one or two more old-epoch instructions queued behind decode), so
   that the first issue often comes with no fetch captured since the reset, and half the
   runs use its `hold_stale` front end, which keeps an old-epoch instruction waiting in
   decode across the redirect fetch so that it issues at pipe_empty (in `make
-  tb-arming-probe`: 11,269 arming events, 2,200 with an old-epoch first issue, 2,641
-  undecided paths, 678 of them with an old-epoch first issue; first evidence a fetch in
-  the first issue's cycle 580, a later fetch 1,109, a younger issue 103, a kill 444, a
-  right-path redirect 364, none before the session's end 41; no false violation); and
+  tb-arming-probe`: 11,277 arming events, 2,674 with an old-epoch first issue, 2,728
+  undecided paths, 1,001 of them with an old-epoch first issue; first evidence a fetch in
+  the first issue's cycle 452, a later fetch 1,030, a younger issue 91, a kill 772 (156
+  with an old-epoch issue behind it), a right-path redirect 338, none before the
+  session's end 45; 248 with two or more old-epoch instructions first; no false
+  violation); and
   for 1.1,
   checks on spare-slot entries (lost and orphan writeback, wrong static target, stale
   register and memory writes, repeated overruns), exhaustion into the gap, tracking
@@ -248,8 +252,8 @@ that measured them.
 
   | config | top | cells | area (um^2) | slow raw | slow buffered | fast raw | fast buffered |
   | --- | --- | --- | --- | --- | --- | --- | --- |
-  | default | apron_trace | 14,946 | 183,911 | -0.742 | +6.728 | +7.242 | +7.242 |
-  | largest | apron_trace | 33,368 | 464,691 | -7.404 | +5.616 | +6.991 | +7.242 |
+  | default | apron_trace | 14,959 | 185,276 | -6.376 | +6.728 | +7.242 | +7.242 |
+  | largest | apron_trace | 31,611 | 465,622 | -7.136 | +5.630 | +7.000 | +7.242 |
   | funnel_default | apron_funnel | 9,340 | 127,272 | +0.814 | +6.515 | +8.419 | +10.641 |
   | watch_default | apron_watch | 9,602 | 77,064 | +6.728 | +6.728 | +7.242 | +7.242 |
   | axi_check_largest | apron_axi_check | 50,839 | 395,021 | +5.153 | +5.153 | +7.242 | +7.242 |
@@ -263,10 +267,10 @@ that measured them.
   monitor set is SB_SIZE 8 with
   SB_SPARE 8 at XLEN 64, the AXI4 checker's largest ADDR_W 64, DATA_W 128, ID_W 8 and 16
   writes and reads.) The raw figures below +1 ns (negative for both monitor rows) are
-  single unbuffered enable nets (257 loads in the largest's FIFO, 128 on the default's
-  stream-slice enable from
-  `m_axis_tready`), which buffering clears; +6.728 and +7.242 are flop-to-port paths into
-  the 0.70 output budget of `trigger`, `trig_out` and `trig_pulse`. The worst buffered
+  single unbuffered enable nets (a trace FIFO row's write enable: 192 loads in the
+  largest, 128 in the default), which buffering clears; +6.728 and +7.242 are
+  flop-to-port paths into the 0.70 output budget of `trigger`, `trig_out` and
+  `trig_pulse`. The worst buffered
   paths are the AXI4 checker's write-tracker position into the first-error capture and
   `m_axis_tready` into the stream slice (largest). The JTAG block is timed with both
   clocks (clk 25 ns, tck 100 ns, asynchronous groups with the handshakes' held words
@@ -502,13 +506,14 @@ is listed today.
   run can misjudge (a response later than 256 quiet cycles with the time-outs off, a write
   whose data led its address across the reset, a W burst paused for a whole quiet run).
 - After a monitor reset with no fetch captured since, the undecided path trusts the
-  core's kill until the fetch side decides (the specification's "Arming"): a right-path
-  instruction killed in that window raises no PCSEQ and moves the epoch to the wrong side
-  until the next fetch, and a wrong-path one completed without kill before any fetch or
-  younger issue of another epoch is taken as right-path. On a correct core the rule is
-  exact by the specification's reasoning (no false violation in the 2,641 undecided paths
-  of `make tb-arming-probe`); only a faulty core's first instructions after such a reset
-  can be misjudged.
+  core's kill until it is resynchronised (the specification's "Arming"): on a faulty core
+  a right-path instruction killed in that window raises no PCSEQ and moves the epoch to
+  the wrong side until the next fetch (the instructions then in flight stay wrong-path;
+  `tb/*/script_arm_undecided_bad_kill`), and a wrong-path one completed without kill
+  before any fetch or younger issue of another epoch is taken as right-path. That a
+  correct core is never misjudged rests on the specification's reasoning and the runs
+  above (no false violation in the 2,728 undecided paths of `make tb-arming-probe`), not
+  on a proof over a core.
 - The core model executes RV32I and RV64I only (an unknown encoding on the right path
   stops it), so CSR and M-extension writebacks are tested by directed scripts
   (`tb/*/script_unknown_wb`), not in random programs or the arming probe.
