@@ -334,8 +334,8 @@ first program with no software. Transitions happen at the end of a cycle.
   expected PC; it is not itself checked for sequence.
 * **Undecided path.** When no fetch has been captured since reset (a monitor reset while
   the core's front end waits, as in a debug halt), the path is *undecided* from the first
-  issue's cycle until the fetch side or a right-path redirect decides it, or the session
-  ends (reset, or a cycle that is not checking-active). The *working epoch* is the first
+  issue's cycle until a fetch counted by the table below or a right-path redirect decides
+  it, or the session ends (reset, or a cycle that is not checking-active). The *working epoch* is the first
   issue's own decode epoch in its cycle, and the monitor epoch register after it. In each
   undecided cycle, the first issue's own included, that has no execute fire with a
   redirect and without kill (whose same-cycle fetch may be its target), the first row
@@ -349,8 +349,9 @@ first program with no software. Transitions happen at the end of a cycle.
   a captured fetch                            the fetch's epoch    decided
   an issue whose decode epoch differs from    that decode epoch    resynchronised
   the working epoch (not yet resynchronised)
-  a killed completion of an entry not marked  working epoch + 1    resynchronised
-  wrong-path (``comp_unmarked``; not yet
+  a killed completion of a stored entry not   working epoch + 1    resynchronised
+  marked wrong-path or of the same-cycle
+  insert (``comp_unmarked``; not yet
   resynchronised)
   none of these                               the working epoch    unchanged
   ==========================================  ===================  =================
@@ -362,13 +363,16 @@ first program with no software. Transitions happen at the end of a cycle.
   moves the epoch to the working epoch + 1. The rows follow from the order in which a
   correct core issues at pipe_empty: zero or more instructions of the epoch before the
   last redirect, then instructions of the right epoch, which is that epoch + 1; only
-  wrong-path instructions are killed. Until the path is resynchronised every stored entry
+  wrong-path instructions are killed. There is only one old epoch, since fetch and issue
+  are in order: everything fetched before the previous redirect's target issued before
+  the branch of the last one, so even at EPOCH_W 1 no waiting instruction aliases onto
+  the right epoch. Until the path is resynchronised every stored entry
   not marked wrong-path has the working epoch, which is either the old epoch or the right
   one: a younger issue of another epoch then carries the right epoch, and a kill shows
   that the working epoch is the old one, so either marks all of them at once. From then
   on the epoch in force is the right one, and an old-epoch instruction still waiting
   behind (a correct core may hold several) is judged wrong-path against it; only the
-  fetch side can still move it. On a faulty core the table can misjudge: a right-path
+  fetch side can still move it, and a right-path redirect still decides the path. On a faulty core the table can misjudge: a right-path
   instruction killed before the path is resynchronised raises no PCSEQ and moves the
   epoch to the wrong side until the next fetch (the entries then in flight stay
   wrong-path), and a wrong-path instruction completed without kill before any evidence

@@ -422,11 +422,16 @@ tb-arming-probe: $(TB_ARM_SWEEP)
 # stalled front end's old-epoch first issue after 0, 2 and 9 idle cycles, the path resynchronised
 # by a younger issue of another epoch and by a kill, a right-path redirect as the first issue, a
 # stale write after the path is decided, two and three old-epoch instructions waiting (judged
-# wrong-path once resynchronised), and a faulty core's right-path kill (its misjudgement until the
-# next fetch); last, so that the seeds of the runs above stay
+# wrong-path once resynchronised), a faulty core's right-path kill (its misjudgement until the
+# next fetch), a first-issue branch whose target comes a cycle late, a taken branch after a
+# resync, an old-epoch load waiting for memory, a store after a resync, a taken branch after a
+# kill resync on three stages, and a second monitor reset while an old-epoch instruction is in
+# flight; last, so that the seeds of the runs above stay
 TB_UNDECIDED_SCRIPTS := arm_stall_0 arm_stall_2 arm_stall_9 arm_undecided_issue arm_undecided_kill \
                         arm_undecided_redirect arm_undecided_stale arm_undecided_two_old \
-                        arm_undecided_three_old arm_undecided_bad_kill
+                        arm_undecided_three_old arm_undecided_bad_kill arm_undecided_late_target \
+                        arm_undecided_resync_branch arm_undecided_load_wait_0 arm_undecided_load_wait_1 \
+                        arm_undecided_resync_store arm_undecided_resync_branch3 arm_undecided_reset_twice
 $(foreach script,$(TB_UNDECIDED_SCRIPTS),$(eval $(call tb_test,default,script_$(script),,+test=script +script=$(script) +seed=34)))
 $(foreach script,$(TB_UNDECIDED_SCRIPTS),$(eval $(call tb_test,misc,script_$(script),,+test=script +script=$(script) +seed=35)))
 $(foreach script,$(TB_UNDECIDED_SCRIPTS),$(eval $(call tb_test,small,script_$(script),,+test=script +script=$(script) +seed=36)))

@@ -1728,6 +1728,171 @@ static int build_arm_undecided_bad_kill(void)
     return 0;
 }
 
+/* ---- the undecided path beside redirects, loads, stores and a second reset ---------------- */
+
+/* Two-stage: the first issue after the reset (no fetch since) is a taken BEQ that redirects
+   in its own cycle while the front end fetches the old sequential pc + 4 there; the target is
+   fetched one cycle later (within REDIRECT_LAT). */
+static int build_arm_undecided_late_target(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e0 = 0, e1 = 1 & (int)mask;
+    int i, first = 10;
+    uint64_t pc = PC0, target = PC0 + 0x5C;
+    for (i = 0; i < 7; i++)
+        pc = flow2_cycle(i, pc, e0);
+    reset_at(7, 2);
+    s.busy_until = 7;
+    issue(first, pc, BEQ(0, 0, 0x40), e0);
+    fire(first, 0, 1, target);
+    fetch(first, pc + 4, e0);
+    fetch(first + 1, target, e1);
+    pc = target;
+    for (i = first + 2; i < first + 12; i++)
+        pc = flow2_cycle(i, pc, e1);
+    clean_after_reset(i - 1, 11);
+    return 0;
+}
+
+/* Two-stage: resync by the kill row (old W killed in its own cycle), then the target is a
+   taken BEQ that redirects in its own cycle with the old sequential fetch there (epoch e1), the
+   new target fetched one cycle later in e2 (= e0 at EPOCH_W 1). */
+static int build_arm_undecided_resync_branch(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e0 = 0, e1 = 1 & (int)mask, e2 = 2 & (int)mask;
+    int i, first = 11;
+    uint64_t pc = PC0, target = PC0 + 0x5C, target2;
+    for (i = 0; i < 7; i++)
+        pc = flow2_cycle(i, pc, e0);
+    issue(7, pc, BEQ(0, 0, 0x40), e0);
+    fire(7, 0, 1, target);
+    fetch(7, pc + 4, e0);
+    fetch(8, target, e1);
+    reset_at(9, 2);
+    s.busy_until = 9;
+    issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
+    fire(first, 1, 0, 0);
+    target2 = target + 0x40;
+    issue(first + 1, target, BEQ(0, 0, 0x40), e1);
+    fire(first + 1, 0, 1, target2);
+    fetch(first + 1, target + 4, e1);
+    fetch(first + 2, target2, e2);
+    pc = target2;
+    for (i = first + 3; i < first + 13; i++)
+        pc = flow2_cycle(i, pc, e2);
+    clean_after_reset(i - 1, 11);
+    return 0;
+}
+
+/* Three-stage: the old-epoch first issue is a load that waits for memory (request one cycle
+   after issue, kill two cycles after); nothing fetched; the target issues after the kill. */
+static int build_arm_undecided_load_wait(int fetch_while_waiting)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e0 = 0, e1 = 1 & (int)mask;
+    int first = reset_after_branch3(e0, e1, 1) + 2, i, rd;
+    uint64_t target = PC0 + 0x5C, pc;
+    issue(first, PC0 + 0x20, LW(6, 0, 0), e0);
+    dmem(first + 1, 0);
+    if (fetch_while_waiting)
+        fetch(first + 1, target + 8, e1);
+    fire(first + 3, 1, 0, 0);
+    issue(first + 4, target, ADDI(7, 0, 1), e1);
+    rd = 7;
+    for (i = first + 5, pc = target + 4; i < first + 15; i++, pc += 4)
+        rd = flow3_fetching(i, pc, pc + 4, e1, rd);
+    fire(i, 0, 0, 0);
+    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
+    clean_after_reset(i, 11);
+    return 0;
+}
+static int build_arm_undecided_load_wait_0(void) { return build_arm_undecided_load_wait(0); }
+static int build_arm_undecided_load_wait_1(void) { return build_arm_undecided_load_wait(1); }
+
+/* Three-stage: the old W is killed while the target, a store, issues (issue row); the store
+   writes memory in its completion cycle the cycle after, with a fetch there. */
+static int build_arm_undecided_resync_store(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e0 = 0, e1 = 1 & (int)mask;
+    int first = reset_after_branch3(e0, e1, 1) + 2, i, rd;
+    uint64_t target = PC0 + 0x5C, pc;
+    issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
+    fire(first + 1, 1, 0, 0);
+    issue(first + 1, target, SW(0, 0, 0x100), e1);
+    dmem(first + 2, 1);
+    fire(first + 2, 0, 0, 0);
+    fetch(first + 2, target + 8, e1);
+    issue(first + 2, target + 4, ADDI(7, 0, 1), e1);
+    rd = 7;
+    for (i = first + 3, pc = target + 8; i < first + 12; i++, pc += 4)
+        rd = flow3_fetching(i, pc, pc + 4, e1, rd);
+    fire(i, 0, 0, 0);
+    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
+    clean_after_reset(i, 11);
+    return 0;
+}
+
+/* Three-stage: two old W wait; resync by the kill row (W1 killed while W2 issues); the
+   target is a taken BEQ issuing after W2's kill; its redirect (claim) with the next one issuing
+   and the old sequential fetch in the same cycle; the new target fetched one cycle later. */
+static int build_arm_undecided_resync_branch3(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e0 = 0, e1 = 1 & (int)mask, e2 = 2 & (int)mask;
+    int first = reset_after_branch3_ahead(e0, e1, 2, 1) + 2, i, rd;
+    uint64_t target = PC0 + 0x5C, x = PC0 + 0x5C + 0x40, pc;
+    issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
+    fire(first + 1, 1, 0, 0);
+    issue(first + 1, PC0 + 0x24, ADDI(5, 0, 1), e0);
+    fire(first + 2, 1, 0, 0);
+    issue(first + 2, target, BEQ(0, 0, 0x40), e1);
+    fire(first + 3, 0, 1, x);
+    issue(first + 3, target + 4, ADDI(4, 0, 1), e1);
+    fetch(first + 3, target + 8, e1);
+    fire(first + 4, 1, 0, 0);
+    fetch(first + 4, x, e2);
+    issue(first + 5, x, ADDI(7, 0, 1), e2);
+    fetch(first + 5, x + 4, e2);
+    rd = 7;
+    for (i = first + 6, pc = x + 4; i < first + 16; i++, pc += 4)
+        rd = flow3_fetching(i, pc, pc + 4, e2, rd);
+    fire(i, 0, 0, 0);
+    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
+    clean_after_reset(i, 12);
+    return 0;
+}
+
+/* Three-stage: a second monitor reset (one cycle) lands while the old W1 of an undecided
+   session is in flight; W1's kill falls in the reset cycle; after it W2 (old) issues first with
+   no fetch since, then the target. */
+static int build_arm_undecided_reset_twice(void)
+{
+    unsigned mask = (1u << s.cfg.epoch_w) - 1;
+    int e0 = 0, e1 = 1 & (int)mask;
+    int first = reset_after_branch3_ahead(e0, e1, 2, 1) + 2, i, rd, second;
+    uint64_t target = PC0 + 0x5C, pc;
+    issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
+    reset_at(first + 1, 1);
+    fire(first + 1, 1, 0, 0);
+    second = first + 4;
+    issue(second, PC0 + 0x24, ADDI(5, 0, 1), e0);
+    fire(second + 1, 1, 0, 0);
+    issue(second + 1, target, ADDI(7, 0, 1), e1);
+    rd = 7;
+    for (i = second + 2, pc = target + 4; i < second + 12; i++, pc += 4)
+        rd = flow3_fetching(i, pc, pc + 4, e1, rd);
+    fire(i, 0, 0, 0);
+    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
+    checkpoint(i + 4, S_STATE, S_ARMED);
+    checkpoint_at(i + 5, R_STICKY, 0x1ffu, 0);
+    checkpoint_at(i + 7, R_RETIRED_LO, 0xffffffffu, 11);
+    at(i + 7 + 5 * HOLD_CYCLES);
+    figure("sessions", 2);
+    return 0;
+}
+
 /* ---- unknown instructions' writebacks ------------------------------------------------------ */
 
 /* A two-stage core (one cycle per instruction unless said). A CSR read and an M-extension
@@ -2037,6 +2202,20 @@ int script_build(const char *name, const script_config_t *cfg)
         rc = build_arm_undecided_three_old();
     else if (strcmp(name, "arm_undecided_bad_kill") == 0)
         rc = build_arm_undecided_bad_kill();
+    else if (strcmp(name, "arm_undecided_late_target") == 0)
+        rc = build_arm_undecided_late_target();
+    else if (strcmp(name, "arm_undecided_resync_branch") == 0)
+        rc = build_arm_undecided_resync_branch();
+    else if (strcmp(name, "arm_undecided_load_wait_0") == 0)
+        rc = build_arm_undecided_load_wait_0();
+    else if (strcmp(name, "arm_undecided_load_wait_1") == 0)
+        rc = build_arm_undecided_load_wait_1();
+    else if (strcmp(name, "arm_undecided_resync_store") == 0)
+        rc = build_arm_undecided_resync_store();
+    else if (strcmp(name, "arm_undecided_resync_branch3") == 0)
+        rc = build_arm_undecided_resync_branch3();
+    else if (strcmp(name, "arm_undecided_reset_twice") == 0)
+        rc = build_arm_undecided_reset_twice();
     else if (strcmp(name, "unknown_wb") == 0)
         rc = build_unknown_wb();
     else if (strcmp(name, "fuzz") == 0)
