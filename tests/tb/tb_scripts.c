@@ -1424,6 +1424,55 @@ static int reset_after_branch3(int e0, int e1, int extra_fetches)
     return reset_after_branch3_ahead(e0, e1, 1, extra_fetches);
 }
 
+/* The two-stage twin: a correct two-stage core's flow from PC0 in epoch e0 (pins 0 to 6, the
+   front end the given number of instructions in front of the issue: each issue fetches
+   pc + 4 * ahead), a taken BEQ to +0x40 at PC0 + 0x1C that issues and redirects at pin 7
+   (fetching PC0 + 0x1C + 4 * ahead), the target's fetch in epoch e1 at pin 8 while the ahead
+   instructions behind the branch wait in decode (old epoch), then the monitor reset, two
+   cycles, with no fetch captured since it and pipe_empty held low before it (as for the
+   three-stage core). Returns the pin after the reset. */
+static int reset_after_branch2_ahead(int e0, int e1, int ahead)
+{
+    uint64_t pc = PC0, run_ahead = 4 * (uint64_t)ahead;
+    int i, rd;
+    for (i = 0; i < 7; i++, pc += 4) {
+        rd = 1 + i % 7;
+        fetch(i, pc + run_ahead, e0);
+        issue(i, pc, ADDI(rd, 0, i & 0x3ff), e0);
+        fire(i, 0, 0, 0);
+        writeback(i, rd, (uint64_t)(i & 0x3ff));
+    }
+    issue(7, pc, BEQ(0, 0, 0x40), e0);
+    fire(7, 0, 1, pc + 0x40);
+    fetch(7, pc + run_ahead, e0);
+    fetch(8, pc + 0x40, e1);
+    reset_at(9, 2);
+    s.busy_until = 9;
+    return 9;
+}
+
+/* The same with the front end one ahead: PC0 + 0x20 alone waits behind the branch. */
+static int reset_after_branch2(int e0, int e1)
+{
+    return reset_after_branch2_ahead(e0, e1, 1);
+}
+
+/* The target path's run on a correct three-stage core after the undecided start: count
+   independent ADDIs from pc on, issuing one a pin from pin first on, each with the fetch of
+   pc + 4 * ahead (the front end's lead) and the completion of the one before it (the first
+   completes prev_rd's instruction); the last one completes alone with its write in the pin
+   after them. Returns that pin, for the session's checkpoints. */
+static int target_path3(int first, uint64_t pc, int count, int ahead, int epoch, int prev_rd)
+{
+    uint64_t run_ahead = 4 * (uint64_t)ahead;
+    int i, rd = prev_rd;
+    for (i = first; i < first + count; i++, pc += 4)
+        rd = flow3_fetching(i, pc, pc + run_ahead, epoch, rd);
+    fire(i, 0, 0, 0);
+    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
+    return i;
+}
+
 /* The figures of a clean session after the reset: armed, nothing raised or captured, the given
    retire events (every completion without kill, each with its RETIRE record), no trigger. */
 static void clean_after_reset(int last, int retires)
@@ -1448,21 +1497,17 @@ static int build_arm_stall(int idle)
 {
     unsigned mask = (1u << s.cfg.epoch_w) - 1;
     int e0 = 0, e1 = 1 & (int)mask;
-    int first = reset_after_branch3(e0, e1, 0) + idle, i, rd;
-    uint64_t target = PC0 + 0x5C, pc;
+    int first = reset_after_branch3(e0, e1, 0) + idle, last;
+    uint64_t target = PC0 + 0x5C;
     /* pins after the reset up to first: idle, pipe_empty high */
     issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
     fetch(first, target + 4, e1);
     fire(first + 1, 1, 0, 0);
     issue(first + 1, target, ADDI(7, 0, 1), e1);
     fetch(first + 1, target + 8, e1);
-    rd = 7;
     /* the front end runs two ahead of the issue from here: it fetched during the old issue */
-    for (i = first + 2, pc = target + 4; i < first + 12; i++, pc += 4)
-        rd = flow3_fetching(i, pc, pc + 8, e1, rd);
-    fire(i, 0, 0, 0);
-    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
-    clean_after_reset(i, 11);
+    last = target_path3(first + 2, target + 4, 10, 2, e1, 7);
+    clean_after_reset(last, 11);
     return 0;
 }
 
@@ -1481,17 +1526,13 @@ static int build_arm_undecided_issue(void)
 {
     unsigned mask = (1u << s.cfg.epoch_w) - 1;
     int e0 = 0, e1 = 1 & (int)mask;
-    int first = reset_after_branch3(e0, e1, 1) + 2, i, rd;
-    uint64_t target = PC0 + 0x5C, pc;
+    int first = reset_after_branch3(e0, e1, 1) + 2, last;
+    uint64_t target = PC0 + 0x5C;
     issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
     fire(first + 1, 1, 0, 0);
     issue(first + 1, target, ADDI(7, 0, 1), e1);
-    rd = 7;
-    for (i = first + 2, pc = target + 4; i < first + 12; i++, pc += 4)
-        rd = flow3_fetching(i, pc, pc + 4, e1, rd);
-    fire(i, 0, 0, 0);
-    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
-    clean_after_reset(i, 11);
+    last = target_path3(first + 2, target + 4, 10, 1, e1, 7);
+    clean_after_reset(last, 11);
     return 0;
 }
 
@@ -1508,16 +1549,8 @@ static int build_arm_undecided_kill(void)
 {
     unsigned mask = (1u << s.cfg.epoch_w) - 1;
     int e0 = 0, e1 = 1 & (int)mask;
-    int i, first = 11;
-    uint64_t pc = PC0, target = PC0 + 0x5C;
-    for (i = 0; i < 7; i++)
-        pc = flow2_cycle(i, pc, e0);
-    issue(7, pc, BEQ(0, 0, 0x40), e0);
-    fire(7, 0, 1, target);
-    fetch(7, pc + 4, e0);
-    fetch(8, target, e1);
-    reset_at(9, 2);
-    s.busy_until = 9;
+    int i, first = reset_after_branch2(e0, e1) + 2;
+    uint64_t pc, target = PC0 + 0x5C;
     /* pins 9 and 10: idle, pipe_empty high */
     issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
     fire(first, 1, 0, 0);
@@ -1571,8 +1604,8 @@ static int build_arm_undecided_stale(void)
 {
     unsigned mask = (1u << s.cfg.epoch_w) - 1;
     int e0 = 0, e1 = 1 & (int)mask;
-    int first = reset_after_branch3(e0, e1, 0) + 2, i, rd;
-    uint64_t target = PC0 + 0x5C, pc;
+    int first = reset_after_branch3(e0, e1, 0) + 2, last;
+    uint64_t target = PC0 + 0x5C;
     issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
     fetch(first + 1, target + 4, e1);
     fire(first + 2, 1, 0, 0);
@@ -1580,19 +1613,15 @@ static int build_arm_undecided_stale(void)
     expect(first + 2, CL_STALE_REG);
     issue(first + 2, target, ADDI(7, 0, 1), e1);
     fetch(first + 2, target + 8, e1);
-    rd = 7;
-    for (i = first + 3, pc = target + 4; i < first + 13; i++, pc += 4)
-        rd = flow3_fetching(i, pc, pc + 8, e1, rd);
-    fire(i, 0, 0, 0);
-    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
-    checkpoint(i + 4, S_STATE | S_CAPTURE, S_ARMED | S_CAPTURE);
-    checkpoint_at(i + 5, R_STICKY, 0x1ffu, CL_STALE_REG);
-    checkpoint_at(i + 6, R_CAP_CLASS, 0x1ffu, CL_STALE_REG);
-    checkpoint_at(i + 7, R_CAP_PC_LO, 0xffffffffu, (uint32_t)(PC0 + 0x20));
-    checkpoint_at(i + 8, R_CAP_INSTR, 0xffffffffu, ADDI(6, 0, 1));
-    checkpoint_at(i + 9, R_COUNT1, 0xffffffffu, 1);
-    checkpoint_at(i + 10, R_RETIRED_LO, 0xffffffffu, 11);
-    at(i + 10 + 8 * HOLD_CYCLES);
+    last = target_path3(first + 3, target + 4, 10, 2, e1, 7);
+    checkpoint(last + 4, S_STATE | S_CAPTURE, S_ARMED | S_CAPTURE);
+    checkpoint_at(last + 5, R_STICKY, 0x1ffu, CL_STALE_REG);
+    checkpoint_at(last + 6, R_CAP_CLASS, 0x1ffu, CL_STALE_REG);
+    checkpoint_at(last + 7, R_CAP_PC_LO, 0xffffffffu, (uint32_t)(PC0 + 0x20));
+    checkpoint_at(last + 8, R_CAP_INSTR, 0xffffffffu, ADDI(6, 0, 1));
+    checkpoint_at(last + 9, R_COUNT1, 0xffffffffu, 1);
+    checkpoint_at(last + 10, R_RETIRED_LO, 0xffffffffu, 11);
+    at(last + 10 + 8 * HOLD_CYCLES);
     figure("triggers", 1);
     figure("sessions", 1);
     figure("retire_records", 11);
@@ -1614,21 +1643,8 @@ static int build_arm_undecided_two_old(void)
 {
     unsigned mask = (1u << s.cfg.epoch_w) - 1;
     int e0 = 0, e1 = 1 & (int)mask;
-    int i, rd, first = 11;
-    uint64_t pc = PC0, target = PC0 + 0x5C;
-    for (i = 0; i < 7; i++, pc += 4) {
-        rd = 1 + i % 7;
-        fetch(i, pc + 8, e0);
-        issue(i, pc, ADDI(rd, 0, i & 0x3ff), e0);
-        fire(i, 0, 0, 0);
-        writeback(i, rd, (uint64_t)(i & 0x3ff));
-    }
-    issue(7, pc, BEQ(0, 0, 0x40), e0);
-    fire(7, 0, 1, target);
-    fetch(7, pc + 8, e0);
-    fetch(8, target, e1);
-    reset_at(9, 2);
-    s.busy_until = 9;
+    int i, first = reset_after_branch2_ahead(e0, e1, 2) + 2;
+    uint64_t pc, target = PC0 + 0x5C;
     /* pins 9 and 10: idle, pipe_empty high */
     issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
     fire(first, 1, 0, 0);
@@ -1658,8 +1674,8 @@ static int build_arm_undecided_three_old(void)
 {
     unsigned mask = (1u << s.cfg.epoch_w) - 1;
     int e0 = 0, e1 = 1 & (int)mask;
-    int first = reset_after_branch3_ahead(e0, e1, 3, 1) + 2, i, rd;
-    uint64_t target = PC0 + 0x5C, pc;
+    int first = reset_after_branch3_ahead(e0, e1, 3, 1) + 2, last;
+    uint64_t target = PC0 + 0x5C;
     issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
     fire(first + 1, 1, 0, 0);
     issue(first + 1, PC0 + 0x24, ADDI(5, 0, 1), e0);
@@ -1667,12 +1683,8 @@ static int build_arm_undecided_three_old(void)
     issue(first + 2, PC0 + 0x28, ADDI(4, 0, 1), e0);
     fire(first + 3, 1, 0, 0);
     issue(first + 3, target, ADDI(7, 0, 1), e1);
-    rd = 7;
-    for (i = first + 4, pc = target + 4; i < first + 14; i++, pc += 4)
-        rd = flow3_fetching(i, pc, pc + 4, e1, rd);
-    fire(i, 0, 0, 0);
-    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
-    clean_after_reset(i, 11);
+    last = target_path3(first + 4, target + 4, 10, 1, e1, 7);
+    clean_after_reset(last, 11);
     return 0;
 }
 
@@ -1691,8 +1703,8 @@ static int build_arm_undecided_bad_kill(void)
 {
     unsigned mask = (1u << s.cfg.epoch_w) - 1;
     int e0 = 0, e1 = 1 & (int)mask;
-    int first = reset_after_branch3(e0, e1, 2) + 2, i, rd;
-    uint64_t target = PC0 + 0x5C, pc;
+    int first = reset_after_branch3(e0, e1, 2) + 2, last;
+    uint64_t target = PC0 + 0x5C;
     issue(first, target, ADDI(7, 0, 1), e1);
     fire(first + 1, 1, 0, 0);                       /* the fault: a right-path kill */
     issue(first + 1, target + 4, ADDI(5, 0, 2), e1);
@@ -1707,21 +1719,17 @@ static int build_arm_undecided_bad_kill(void)
     expect(first + 5, CL_STALE_REG | CL_PCSEQ);
     issue(first + 5, target + 12, ADDI(6, 0, 3), e1);
     fetch(first + 5, target + 16, e1);
-    rd = 6;
-    for (i = first + 6, pc = target + 16; i < first + 16; i++, pc += 4)
-        rd = flow3_fetching(i, pc, pc + 4, e1, rd);
-    fire(i, 0, 0, 0);
-    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
-    checkpoint(i + 4, S_STATE | S_CAPTURE, S_ARMED | S_CAPTURE);
-    checkpoint_at(i + 5, R_STICKY, 0x1ffu, CL_STALE_REG | CL_PCSEQ);
-    checkpoint_at(i + 6, R_CAP_CLASS, 0x1ffu, CL_STALE_REG | CL_PCSEQ);
-    checkpoint_at(i + 7, R_CAP_PC_LO, 0xffffffffu, (uint32_t)(target + 4));
-    checkpoint_at(i + 8, R_CAP_INSTR, 0xffffffffu, ADDI(5, 0, 2));
-    checkpoint_at(i + 9, R_COUNT1, 0xffffffffu, 2);
-    checkpoint_at(i + 10, R_COUNT4, 0xffffffffu, 2);
+    last = target_path3(first + 6, target + 16, 10, 1, e1, 6);
+    checkpoint(last + 4, S_STATE | S_CAPTURE, S_ARMED | S_CAPTURE);
+    checkpoint_at(last + 5, R_STICKY, 0x1ffu, CL_STALE_REG | CL_PCSEQ);
+    checkpoint_at(last + 6, R_CAP_CLASS, 0x1ffu, CL_STALE_REG | CL_PCSEQ);
+    checkpoint_at(last + 7, R_CAP_PC_LO, 0xffffffffu, (uint32_t)(target + 4));
+    checkpoint_at(last + 8, R_CAP_INSTR, 0xffffffffu, ADDI(5, 0, 2));
+    checkpoint_at(last + 9, R_COUNT1, 0xffffffffu, 2);
+    checkpoint_at(last + 10, R_COUNT4, 0xffffffffu, 2);
     /* the two wrong-path retires, the instruction fetched at the decision and the ten after it */
-    checkpoint_at(i + 11, R_RETIRED_LO, 0xffffffffu, 13);
-    at(i + 11 + 9 * HOLD_CYCLES);
+    checkpoint_at(last + 11, R_RETIRED_LO, 0xffffffffu, 13);
+    at(last + 11 + 9 * HOLD_CYCLES);
     figure("triggers", 1);
     figure("sessions", 1);
     figure("retire_records", 13);
@@ -1761,16 +1769,8 @@ static int build_arm_undecided_resync_branch(void)
 {
     unsigned mask = (1u << s.cfg.epoch_w) - 1;
     int e0 = 0, e1 = 1 & (int)mask, e2 = 2 & (int)mask;
-    int i, first = 11;
-    uint64_t pc = PC0, target = PC0 + 0x5C, target2;
-    for (i = 0; i < 7; i++)
-        pc = flow2_cycle(i, pc, e0);
-    issue(7, pc, BEQ(0, 0, 0x40), e0);
-    fire(7, 0, 1, target);
-    fetch(7, pc + 4, e0);
-    fetch(8, target, e1);
-    reset_at(9, 2);
-    s.busy_until = 9;
+    int i, first = reset_after_branch2(e0, e1) + 2;
+    uint64_t pc, target = PC0 + 0x5C, target2;
     issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
     fire(first, 1, 0, 0);
     target2 = target + 0x40;
@@ -1791,20 +1791,16 @@ static int build_arm_undecided_load_wait(int fetch_while_waiting)
 {
     unsigned mask = (1u << s.cfg.epoch_w) - 1;
     int e0 = 0, e1 = 1 & (int)mask;
-    int first = reset_after_branch3(e0, e1, 1) + 2, i, rd;
-    uint64_t target = PC0 + 0x5C, pc;
+    int first = reset_after_branch3(e0, e1, 1) + 2, last;
+    uint64_t target = PC0 + 0x5C;
     issue(first, PC0 + 0x20, LW(6, 0, 0), e0);
     dmem(first + 1, 0);
     if (fetch_while_waiting)
         fetch(first + 1, target + 8, e1);
     fire(first + 3, 1, 0, 0);
     issue(first + 4, target, ADDI(7, 0, 1), e1);
-    rd = 7;
-    for (i = first + 5, pc = target + 4; i < first + 15; i++, pc += 4)
-        rd = flow3_fetching(i, pc, pc + 4, e1, rd);
-    fire(i, 0, 0, 0);
-    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
-    clean_after_reset(i, 11);
+    last = target_path3(first + 5, target + 4, 10, 1, e1, 7);
+    clean_after_reset(last, 11);
     return 0;
 }
 static int build_arm_undecided_load_wait_0(void) { return build_arm_undecided_load_wait(0); }
@@ -1816,8 +1812,8 @@ static int build_arm_undecided_resync_store(void)
 {
     unsigned mask = (1u << s.cfg.epoch_w) - 1;
     int e0 = 0, e1 = 1 & (int)mask;
-    int first = reset_after_branch3(e0, e1, 1) + 2, i, rd;
-    uint64_t target = PC0 + 0x5C, pc;
+    int first = reset_after_branch3(e0, e1, 1) + 2, last;
+    uint64_t target = PC0 + 0x5C;
     issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
     fire(first + 1, 1, 0, 0);
     issue(first + 1, target, SW(0, 0, 0x100), e1);
@@ -1825,12 +1821,8 @@ static int build_arm_undecided_resync_store(void)
     fire(first + 2, 0, 0, 0);
     fetch(first + 2, target + 8, e1);
     issue(first + 2, target + 4, ADDI(7, 0, 1), e1);
-    rd = 7;
-    for (i = first + 3, pc = target + 8; i < first + 12; i++, pc += 4)
-        rd = flow3_fetching(i, pc, pc + 4, e1, rd);
-    fire(i, 0, 0, 0);
-    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
-    clean_after_reset(i, 11);
+    last = target_path3(first + 3, target + 8, 9, 1, e1, 7);
+    clean_after_reset(last, 11);
     return 0;
 }
 
@@ -1841,8 +1833,8 @@ static int build_arm_undecided_resync_branch3(void)
 {
     unsigned mask = (1u << s.cfg.epoch_w) - 1;
     int e0 = 0, e1 = 1 & (int)mask, e2 = 2 & (int)mask;
-    int first = reset_after_branch3_ahead(e0, e1, 2, 1) + 2, i, rd;
-    uint64_t target = PC0 + 0x5C, x = PC0 + 0x5C + 0x40, pc;
+    int first = reset_after_branch3_ahead(e0, e1, 2, 1) + 2, last;
+    uint64_t target = PC0 + 0x5C, x = PC0 + 0x5C + 0x40;
     issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
     fire(first + 1, 1, 0, 0);
     issue(first + 1, PC0 + 0x24, ADDI(5, 0, 1), e0);
@@ -1855,12 +1847,8 @@ static int build_arm_undecided_resync_branch3(void)
     fetch(first + 4, x, e2);
     issue(first + 5, x, ADDI(7, 0, 1), e2);
     fetch(first + 5, x + 4, e2);
-    rd = 7;
-    for (i = first + 6, pc = x + 4; i < first + 16; i++, pc += 4)
-        rd = flow3_fetching(i, pc, pc + 4, e2, rd);
-    fire(i, 0, 0, 0);
-    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
-    clean_after_reset(i, 12);
+    last = target_path3(first + 6, x + 4, 10, 1, e2, 7);
+    clean_after_reset(last, 12);
     return 0;
 }
 
@@ -1871,8 +1859,8 @@ static int build_arm_undecided_reset_twice(void)
 {
     unsigned mask = (1u << s.cfg.epoch_w) - 1;
     int e0 = 0, e1 = 1 & (int)mask;
-    int first = reset_after_branch3_ahead(e0, e1, 2, 1) + 2, i, rd, second;
-    uint64_t target = PC0 + 0x5C, pc;
+    int first = reset_after_branch3_ahead(e0, e1, 2, 1) + 2, last, second;
+    uint64_t target = PC0 + 0x5C;
     issue(first, PC0 + 0x20, ADDI(6, 0, 1), e0);
     reset_at(first + 1, 1);
     fire(first + 1, 1, 0, 0);
@@ -1880,15 +1868,11 @@ static int build_arm_undecided_reset_twice(void)
     issue(second, PC0 + 0x24, ADDI(5, 0, 1), e0);
     fire(second + 1, 1, 0, 0);
     issue(second + 1, target, ADDI(7, 0, 1), e1);
-    rd = 7;
-    for (i = second + 2, pc = target + 4; i < second + 12; i++, pc += 4)
-        rd = flow3_fetching(i, pc, pc + 4, e1, rd);
-    fire(i, 0, 0, 0);
-    writeback(i, rd, (uint64_t)((i - 1) & 0x3ff));
-    checkpoint(i + 4, S_STATE, S_ARMED);
-    checkpoint_at(i + 5, R_STICKY, 0x1ffu, 0);
-    checkpoint_at(i + 7, R_RETIRED_LO, 0xffffffffu, 11);
-    at(i + 7 + 5 * HOLD_CYCLES);
+    last = target_path3(second + 2, target + 4, 10, 1, e1, 7);
+    checkpoint(last + 4, S_STATE, S_ARMED);
+    checkpoint_at(last + 5, R_STICKY, 0x1ffu, 0);
+    checkpoint_at(last + 7, R_RETIRED_LO, 0xffffffffu, 11);
+    at(last + 7 + 5 * HOLD_CYCLES);
     figure("sessions", 2);
     return 0;
 }
