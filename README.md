@@ -167,8 +167,10 @@ that measured them.
   branch, the old-epoch instruction issuing first after 0, 2 and 9 idle pipe_empty cycles
   (`tb/*/script_arm_stall_*`), the undecided path resynchronised by a younger issue and
   by a kill, decided by a right-path redirect, two and three old-epoch instructions
-  waiting, a faulty core's right-path kill, and a stale write after the path is decided
-  (`tb/*/script_arm_undecided_*`); an arming probe (`tb/*/arm_probe_*`; 170 more runs
+  waiting, a faulty core's right-path kill, a stale write after the path is decided, a
+  first-issue branch whose target comes a cycle late, taken branches after a resync, an
+  old-epoch load waiting for memory, a store after a resync and a second monitor reset
+  while an old-epoch instruction is in flight (`tb/*/script_arm_undecided_*`); an arming probe (`tb/*/arm_probe_*`; 170 more runs
   over every program, both pipelines and EPOCH_W 1 to 4 in `make tb-arming-probe`):
   fault-free programs with CTRL.ENABLE written 0 then 1 and monitor resets at random
   points, half right after a taken redirect, where any violation pulse fails the run;
@@ -233,14 +235,13 @@ that measured them.
   before its first nor outside its window, the Kth hit, the 16-bit count's saturation),
   the first-hit capture and the 32-bit HIT_COUNT counters at saturation. Each property
   also runs as concurrent SVA in `sva/*_props_sva.sv` in the unit and top-level tests.
-- `make coverage`: 99.9% of the lines (2,734 of 2,736) and 99.4% of the branches (1,047 of
-  1,053) of every block's RTL, no exclusions; not reached: the default arms of the watch
-  unit's SLOT_STATE read case and of the lockstep registers' state decode (a line and a
-  branch each; the latter was reached by earlier runs from their random initial state),
-  and the saturation arms of the packer's drop count, the funnel's idle count and the
+- `make coverage`: 2,753 of the 2,754 lines and 99.5% of the branches (1,052 of 1,057) of
+  every block's RTL, no exclusions; not reached: the default arm of the watch unit's
+  SLOT_STATE read case (a line and a branch; the lockstep registers' state-decode default
+  arm is reached in this run only from random initial state), and the saturation arms of the packer's drop count, the funnel's idle count and the
   AXI4 checker's completed count and latency sum (the first proved in `make formal`, the
-  others not yet). Test-plan cover points: 264 of 264; every cover property of `sva/`
-  (279) reached.
+  others not yet). Test-plan cover points: 272 of 272; every cover property of `sva/`
+  (295) reached.
 - `make mutants`: 47 of 50 mutants killed (30 monitor rows, re-pointed where the 1.1
   changes moved their lines, none redrawn since no drawn statement was removed; 10 funnel,
   10 watch); m04 and m27
@@ -280,23 +281,22 @@ that measured them.
 - Layout (`make pnr`, sky130hd, one 25 ns clock; constraints `flow/<top>.sdc`, every port
   with a maximum and a minimum delay; no false or multicycle path in the single-clock
   blocks; sign-off takes the worst slack over every path group at each corner): `make pnr
-  NUM_CORES=3` of the four configurations (the default and largest rows, and their
-  gate-level runs below, on the monitor's RTL before the undecided-path arming of
-  `apron_epoch_check` and `apron_scoreboard`, not yet laid out on this tree; the funnel
-  and watch rows on this tree's RTL), constraints and flow settings, four at once on six
-  cores (funnel 1 h 51 min, watch unit 1 h 55 min, default
-  2 h 11 min, largest 3 h 30 min); each: every net routed, 0 router DRC violations, no
-  negative setup or hold slack at either corner, no slew, capacitance or fanout violation:
+  NUM_CORES=4 FLOW_CONFIGS="default largest"` on this tree's RTL, constraints and flow
+  settings, the two at once on six cores (default 1 h 12 min, largest 2 h 24 min), and
+  the funnel and watch rows from an earlier `make pnr NUM_CORES=3` whose RTL, constraints
+  and flow settings of those blocks are this tree's (1 h 51 min and 1 h 55 min); each:
+  every net routed, 0 router DRC violations, no negative setup or hold slack at either
+  corner, no slew, capacitance or fanout violation:
 
   | config | top | cells | utilisation | slow setup | slow hold | fast setup | fast hold |
   | --- | --- | --- | --- | --- | --- | --- | --- |
-  | default | apron_trace | 23,046 | 46.8% | +4.477 | +0.528 | +6.346 | +0.214 |
-  | largest | apron_trace | 58,996 | 36.4% | +3.980 | +0.489 | +6.142 | +0.181 |
+  | default | apron_trace | 23,026 | 46.7% | +4.637 | +0.548 | +6.411 | +0.185 |
+  | largest | apron_trace | 56,847 | 36.3% | +2.979 | +0.593 | +6.168 | +0.203 |
   | funnel_default | apron_funnel | 15,605 | 50.5% | +0.763 | +0.439 | +3.529 | +0.177 |
   | watch_default | apron_watch | 13,007 | 48.9% | +4.934 | +0.390 | +6.537 | +0.192 |
 
   (slack in ns, from the extracted routed design; slow ss 100 C 1.60 V, fast ff -40 C
-  1.95 V.) Hold repair at clock-tree synthesis inserted 523, 1,219, 687 and 375 hold
+  1.95 V.) Hold repair at clock-tree synthesis inserted 510, 1,151, 687 and 375 hold
   buffers, mostly on the port paths that the minimum delays now time. The default runs at
   CORE_UTILIZATION 39 (at 40 a met4 power strap ended beside the right-edge pins and left
   21 spacing violations that detailed route did not clear); the largest at 30 with
@@ -304,7 +304,8 @@ that measured them.
   inside their limits (SLEW_MARGIN, CAP_MARGIN), the default and the funnel set neither
   margin.
 
-- Gate level (`make gate GATE_SYNTH=0` on the netlists of the layouts above: 8 passed):
+- Gate level (`make gate-default gate-largest GATE_SYNTH=0` on this tree's layouts above,
+  4 passed; `make gate GATE_SYNTH=0` on the funnel's and watch unit's, 4 passed):
   the synthesized netlist of every laid-out configuration runs one top-level test
   against its reference, in Verilator with the PDK's functional cell models, and a
   from-X reset check in Icarus with unit delays (every flop starting unknown, 300 idle
@@ -317,11 +318,11 @@ that measured them.
   place of `primitives.v`: with the stock primitives a flop's new value reaches the next
   flop within the same edge in Verilator (seen on a three-flop chain).
 - CI time: `.ci/run` in a fresh clone of this tree with an empty HOME, restricted to two
-  cores (`taskset -c 6,7`, nproc 2; a proof and a synthesis ran on other cores): 3,314 s
-  (55.2 minutes), closing `842 passed, 0 failed`. Test builds link one shared build of
-  Verilator's run-time library and compile each model as one C++ file, lint and elab run
-  one target per configuration, and the funnel's test builds are unoptimised; the
-  previous tree took 74.2 minutes.
+  cores (`taskset -c 0,1`, nproc 2; the monitor's two layouts ran on the other six):
+  3,646 s (60.8 minutes), closing `893 passed, 0 failed`. Test builds link one shared
+  build of Verilator's run-time library and compile each model as one C++ file, lint and
+  elab run one target per configuration, and the funnel's test builds are unoptimised
+  (before those changes the suite took 74.2 minutes).
 
 ### Trace funnel (apron_funnel)
 
