@@ -6,6 +6,8 @@
 # flow's WORK_HOME), never in the tree. synth-<config> and pnr-<config> run one
 # configuration; FLOW_CONFIGS="..." names the ones that synth and pnr run and report (the
 # laid-out ones by default); synth-report and pnr-report only read the reports of FLOW_CONFIGS.
+# Each step first writes <config>/source.txt: the commit of FLOW_TREE and hashes of the RTL,
+# constraint and settings files it reads; the reports print them against FLOW_TREE's.
 
 FLOW_HOME    ?= /opt/orfs/flow
 # The monitor (apron_trace) at its default and largest parameters, the trace funnel
@@ -41,16 +43,17 @@ flow_design = $(call flow_make,$(1)) print-DESIGN_NAME print-DESIGN_NICKNAME > $
 
 # Each step leaves <step>.status (PASS or FAIL) and <step>.log; the report fails on a FAIL.
 synth: $(FLOW_CONFIGS:%=synth-%)
-	@$(PYTHON) flow/report.py synth $(FLOW_WORK) $(FLOW_CONFIGS)
+	@$(PYTHON) flow/report.py synth $(FLOW_WORK) $(abspath $(FLOW_TREE)) $(FLOW_CONFIGS)
 
 # The report targets write design.txt from the configurations as they are now, so they
 # also read a build made before design.txt existed.
 synth-report:
 	@$(foreach config,$(FLOW_CONFIGS),mkdir -p $(FLOW_WORK)/$(config) && $(call flow_design,$(config)) || true;)
-	@$(PYTHON) flow/report.py synth $(FLOW_WORK) $(FLOW_CONFIGS)
+	@$(PYTHON) flow/report.py synth $(FLOW_WORK) $(abspath $(FLOW_TREE)) $(FLOW_CONFIGS)
 
 $(FLOW_ALL_CONFIGS:%=synth-%): synth-%:
-	@mkdir -p $(FLOW_WORK)/$*; rm -f $(FLOW_WORK)/$*/synth.status $(FLOW_WORK)/$*/design.txt
+	@mkdir -p $(FLOW_WORK)/$*; rm -f $(FLOW_WORK)/$*/synth.status $(FLOW_WORK)/$*/design.txt $(FLOW_WORK)/$*/source.txt
+	@$(PYTHON) flow/report.py source $(FLOW_WORK) $(abspath $(FLOW_TREE)) $*
 	@echo "synth $*: flow synthesis and pre-layout timing, log $(FLOW_WORK)/$*/synth.log"
 	@if { $(call flow_design,$*) \
 	      && $(call flow_make,$*) synth \
@@ -58,14 +61,15 @@ $(FLOW_ALL_CONFIGS:%=synth-%): synth-%:
 	    } > $(FLOW_WORK)/$*/synth.log 2>&1; then echo PASS; else echo FAIL; fi > $(FLOW_WORK)/$*/synth.status
 
 pnr: $(FLOW_CONFIGS:%=pnr-%)
-	@$(PYTHON) flow/report.py pnr $(FLOW_WORK) $(FLOW_CONFIGS)
+	@$(PYTHON) flow/report.py pnr $(FLOW_WORK) $(abspath $(FLOW_TREE)) $(FLOW_CONFIGS)
 
 pnr-report:
 	@$(foreach config,$(FLOW_CONFIGS),mkdir -p $(FLOW_WORK)/$(config) && $(call flow_design,$(config)) || true;)
-	@$(PYTHON) flow/report.py pnr $(FLOW_WORK) $(FLOW_CONFIGS)
+	@$(PYTHON) flow/report.py pnr $(FLOW_WORK) $(abspath $(FLOW_TREE)) $(FLOW_CONFIGS)
 
 $(FLOW_ALL_CONFIGS:%=pnr-%): pnr-%:
-	@mkdir -p $(FLOW_WORK)/$*; rm -f $(FLOW_WORK)/$*/pnr.status $(FLOW_WORK)/$*/design.txt
+	@mkdir -p $(FLOW_WORK)/$*; rm -f $(FLOW_WORK)/$*/pnr.status $(FLOW_WORK)/$*/design.txt $(FLOW_WORK)/$*/source.txt
+	@$(PYTHON) flow/report.py source $(FLOW_WORK) $(abspath $(FLOW_TREE)) $*
 	@echo "pnr $*: flow to the routed design and its final report, log $(FLOW_WORK)/$*/pnr.log"
 	@if { $(call flow_design,$*) && $(call flow_make,$*) finish; } > $(FLOW_WORK)/$*/pnr.log 2>&1; \
 	then echo PASS; else echo FAIL; fi > $(FLOW_WORK)/$*/pnr.status

@@ -1,13 +1,18 @@
 #!/usr/bin/env python3
 """Reads the layout flow's reports and prints each figure with its configuration and corner.
 
-usage: report.py synth|pnr WORK_DIR CONFIG...   (WORK_DIR/<config> is one flow's WORK_HOME)
+usage: report.py synth|pnr WORK_DIR TREE CONFIG...   (WORK_DIR/<config> is one flow's WORK_HOME)
+       report.py source WORK_DIR TREE CONFIG           (before a step: what it reads, source.txt)
 Each configuration's top and nickname come from WORK_DIR/<config>/design.txt, the flow's own
-values written by the step. A missing report, an unparsed line, a failed step or a figure
-out of bounds is a failure.
+values written by the step. TREE is the tree whose rtl/ the flow reads; the settings are
+flow/ of the working folder. A missing report, an unparsed line, a failed step or a figure
+out of bounds is a failure; a build whose sources differ from TREE's is reported, not failed.
 """
+import hashlib
 import json
+import os
 import re
+import subprocess
 import sys
 
 CORNERS = ("slow", "fast")
@@ -81,6 +86,97 @@ def design(config, work):
             fail(config, f"no {key} in {path}")
             return None
     return values["DESIGN_NAME"], values["DESIGN_NICKNAME"]
+
+
+def sources(config, tree):
+    """{group: [(path, sha256)]} of what a configuration's flow reads: its top's RTL files from
+    TREE/rtl/<top>.f with the headers they include, its constraint file, and its settings."""
+    text = read(config, f"flow/{config}/config.mk")
+    top = re.search(r"^export DESIGN_NAME = (\w+)$", text or "", re.M)
+    if top is None:
+        fail(config, f"no DESIGN_NAME in flow/{config}/config.mk")
+        return None
+    top = top.group(1)
+    file_list = read(config, f"{tree}/rtl/{top}.f") or ""
+    rtl = [line.strip() for line in file_list.splitlines() if re.fullmatch(r"rtl/\S+\.v", line.strip())]
+    for path in list(rtl):
+        for header in re.findall(r'^\s*`include "(\S+)"', read(config, f"{tree}/{path}") or "", re.M):
+            if f"rtl/{header}" not in rtl:
+                rtl.append(f"rtl/{header}")
+    groups = {"rtl": [(path, f"{tree}/{path}") for path in sorted(rtl)],
+              "sdc": [(f"flow/{top}.sdc", f"flow/{top}.sdc")],
+              "settings": [(path, path) for path in (f"flow/{config}/config.mk", "flow/common.mk",
+                                                    "flow/signoff_report.tcl", "flow/prelayout_sta.tcl")]}
+    hashed = {}
+    for group, files in groups.items():
+        hashed[group] = []
+        for name, path in files:
+            try:
+                with open(path, "rb") as handle:
+                    hashed[group].append((name, hashlib.sha256(handle.read()).hexdigest()))
+            except OSError:
+                fail(config, f"missing source {path}")
+    return hashed
+
+
+def group_hash(files):
+    return hashlib.sha256("".join(f"{digest}  {name}\n" for name, digest in files).encode()).hexdigest()
+
+
+def commit(tree):
+    """TREE's commit, with '+modified' when its rtl/ or flow/ differ from it."""
+    try:
+        head = subprocess.run(["git", "-C", tree, "rev-parse", "HEAD"], capture_output=True,
+                              text=True, check=True).stdout.strip()
+        dirty = subprocess.run(["git", "-C", tree, "status", "--porcelain", "--", "rtl", "flow"],
+                               capture_output=True, text=True, check=True).stdout.strip()
+    except (OSError, subprocess.CalledProcessError):
+        return "none (not a git work tree)"
+    return head + ("+modified" if dirty else "")
+
+
+def write_source(config, work, tree):
+    hashed = sources(config, tree)
+    if hashed is None or failures:
+        return
+    os.makedirs(work, exist_ok=True)
+    with open(f"{work}/source.txt", "w") as handle:
+        handle.write(f"commit {commit(tree)}\n")
+        for group, files in hashed.items():
+            handle.write(f"{group}_sha256 {group_hash(files)}\n")
+        for group, files in hashed.items():
+            for name, digest in files:
+                handle.write(f"file {group} {digest} {name}\n")
+
+
+def check_source(stage, config, work, tree):
+    """Prints the commit and hashes that the build recorded, and whether TREE's match them."""
+    path = f"{work}/source.txt"
+    text = read(config, path)
+    if text is None:
+        return
+    recorded = {}
+    for line in text.splitlines():
+        match = re.fullmatch(r"(commit) (\S+(?: \(not a git work tree\))?)|(\w+_sha256) ([0-9a-f]{64})"
+                             r"|file \w+ [0-9a-f]{64} \S+", line.strip())
+        if not match:
+            fail(config, f"unparsed line in {path}: {line!r}")
+        elif match.group(1):
+            recorded["commit"] = match.group(2)
+        elif match.group(3):
+            recorded[match.group(3)] = match.group(4)
+    hashed = sources(config, tree)
+    if "commit" not in recorded:
+        fail(config, f"no commit in {path}")
+    else:
+        print(f"{stage} {config}: read commit {recorded['commit']}")
+    for group in ("rtl", "sdc", "settings"):
+        key = f"{group}_sha256"
+        if key not in recorded:
+            fail(config, f"no {key} in {path}")
+            continue
+        same = hashed is not None and recorded[key] == group_hash(hashed[group])
+        print(f"{stage} {config}: {key} {recorded[key]} ({'same as' if same else 'differs from'} {tree})")
 
 
 def synth(config, work, reports, top):
@@ -161,11 +257,15 @@ def pnr(config, work, reports, logs, top):
 
 
 def main():
-    if len(sys.argv) < 4 or sys.argv[1] not in ("synth", "pnr"):
+    if len(sys.argv) < 5 or sys.argv[1] not in ("synth", "pnr", "source"):
         sys.exit(__doc__)
-    stage, work_dir = sys.argv[1], sys.argv[2]
-    for config in sys.argv[3:]:
+    stage, work_dir, tree = sys.argv[1], sys.argv[2], sys.argv[3]
+    if stage == "source":
+        write_source(sys.argv[4], f"{work_dir}/{sys.argv[4]}", tree)
+        sys.exit(1 if failures else 0)
+    for config in sys.argv[4:]:
         work = f"{work_dir}/{config}"
+        check_source(stage, config, work, tree)
         names = design(config, work)
         if names is None:
             step_passed(config, work, stage)
