@@ -69,7 +69,9 @@ port                                         dir     meaning
 ``mismatch_pulse[6:0]``                      out     *reg*: group *g* mismatched in the previous
                                                      capture cycle (enabled groups, self-test
                                                      included)
-``lockstep_err[1:0]``                        out     *reg*: 01 no error, 10 error; 00 and 11 are
+``lockstep_err[1:0]``                        out     *reg*: 01 no core error since reset or
+                                                     CTRL.CLEAR_ERR (nothing is compared before
+                                                     the arming cycle), 10 error; 00 and 11 are
                                                      never driven and mean a fault of this path
 ``irq``                                      out     *reg*: an IRQ_STATUS bit whose IRQ_ENABLE
                                                      bit is 1, one cycle behind the status bit
@@ -139,9 +141,11 @@ The state resets to OFF and CTRL.ENABLE resets to 1, so the pair is checked from
 program with no software. A capture cycle is *active* when the state is ARMED, or when the
 state is WAIT, CTRL.ENABLE is 1, line-full holds and both captured ``pipe_empty`` bits are
 high (as captured: a self-test inversion never arms or holds off arming): that is the
-*arming cycle*, itself compared, and the state is ARMED from the next cycle. CTRL.ENABLE = 0 moves any state to OFF at the end of the cycle (an ARMED cycle is
-compared even if ENABLE was just cleared); ENABLE = 1 from OFF moves to WAIT. Mismatches
-are raised only in active cycles.
+*arming cycle*, itself compared, and the state is ARMED from the next cycle. Nothing
+bounds WAIT: a pair whose captured ``pipe_empty`` bits never coincide is never compared;
+STATUS.STATE shows it. CTRL.ENABLE = 0 moves any state to OFF at the end of the cycle (an
+ARMED cycle is compared even if ENABLE was just cleared); ENABLE = 1 from OFF moves to
+WAIT. Mismatches are raised only in active cycles.
 
 Errors, capture and outputs
 ===========================
@@ -179,11 +183,13 @@ at the time of the write (a start while one is pending or running is ignored; GR
 refused with SLVERR on the SELFTEST write). The *injection cycle* is the first active
 capture cycle after the write: in it the shadow's valid of that group (``pipe_empty`` for
 EMPTY) is inverted at the compare's input, so the group mismatches unless the pins
-themselves differed on that bit. In the next cycle the self-test is judged on
-``mismatch_pulse`` of that group: 1 is a pass, 0 a fail. At the end of that cycle
-STATUS.ST_DONE is set, STATUS.ST_PASS takes the verdict and IRQ_STATUS.SELFTEST is set;
-the next start clears ST_DONE and ST_PASS. STATUS.ST_PENDING reads 1 from the cycle after
-the start write to the end of the judging cycle. A self-test of a disabled group fails.
+themselves differed on that bit; then the valids agree after the inversion and the group
+mismatches only if both are high and the payloads differ. In the next cycle the self-test
+is judged on ``mismatch_pulse`` of that group: 1 is a pass, 0 a fail. At the end of that
+cycle STATUS.ST_DONE is set, STATUS.ST_PASS takes the verdict and IRQ_STATUS.SELFTEST is
+set; the next start clears ST_DONE and ST_PASS. STATUS.ST_PENDING reads 1 from the cycle
+after the start write to the end of the judging cycle. A self-test of a disabled group
+fails.
 
 A self-test mismatch sets no sticky bit, adds to no counter, is never captured and never
 triggers; it drives ``lockstep_err`` only when MODE.ST_ERR is 1, so the output pair and the
@@ -193,7 +199,8 @@ usual.
 Register map
 ============
 
-AXI4-Lite, 32-bit data, 12-bit address, ``addr[1:0]`` ignored.
+AXI4-Lite, 32-bit data, 12-bit address, ``addr[1:0]`` ignored. Bits not named read 0 and
+ignore writes.
 
 =============  ============  ======  ==========  ===========================================
 offset         name          access  reset       fields

@@ -238,7 +238,8 @@ Register map
 ============
 
 AXI4-Lite, 32-bit data, 12-bit address, ``addr[1:0]`` ignored. Comparator *i* at
-0x100 + 0x20 x *i*, slot *i* at 0x200 + 0x10 x *i*, for *i* < NUM_CMP.
+0x100 + 0x20 x *i*, slot *i* at 0x200 + 0x10 x *i*, for *i* < NUM_CMP. Bits not named read
+0 and ignore writes.
 
 ===========  ==============  ======  ==========  ================================================
 offset       name            access  reset       fields

@@ -29,8 +29,8 @@ RV32I or RV64I core, and the companion blocks that grow around it. This tree is 
   one clock-domain crossing.
 - **apron_lockstep**, the lockstep comparator for paired cores
   ([doc/lockstep.rst](doc/lockstep.rst)): compares two cores' taps and auxiliary bundles,
-  the shadow SKEW cycles behind, in seven groups, and reports the first divergence, with a
-  complementary error pair and a self-test.
+  the shadow SKEW cycles behind, in seven groups, and reports the first divergence from the
+  arming cycle on, with a complementary error pair and a self-test.
 
 Each block has its own top, file list (`rtl/<top>.f`), specification and tests, and builds
 with no other block. The companions reuse the monitor's AXI4-Lite slave, RAM wrapper and
