@@ -42,5 +42,13 @@ export HOLD_SLACK_MARGIN ?= 0.15
 # Repair every violating end point, not only the worst few percent.
 export TNS_END_PERCENT = 100
 
+# The configuration's own variables and where the flow's value of each came from ("file"
+# unless set on a make command line or from the environment), for the build's record of what
+# it read (flow/flow.mk prints APRON_ORIGINS and each variable).
+APRON_EMPTY :=
+APRON_SPACE := $(APRON_EMPTY) $(APRON_EMPTY)
+APRON_VARIABLES = $(shell sed -n 's/^export \([A-Za-z0-9_]*\).*/\1/p' $(DESIGN_CONFIG) $(APRON_FLOW_DIR)/common.mk)
+APRON_ORIGINS = $(foreach name,$(APRON_VARIABLES),$(name):$(subst $(APRON_SPACE),_,$(origin $(name))))
+
 # Per-corner setup and hold slack of the routed, extracted design (reports/.../6_signoff.rpt).
 export POST_FINAL_REPORT_TCL = $(APRON_FLOW_DIR)/signoff_report.tcl

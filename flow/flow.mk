@@ -6,8 +6,11 @@
 # flow's WORK_HOME), never in the tree. synth-<config> and pnr-<config> run one
 # configuration; FLOW_CONFIGS="..." names the ones that synth and pnr run and report (the
 # laid-out ones by default); synth-report and pnr-report only read the reports of FLOW_CONFIGS.
-# Each step first writes <config>/source.txt: the commit of FLOW_TREE and hashes of the RTL,
-# constraint and settings files it reads; the reports print them against FLOW_TREE's.
+# Each step starts from an empty flow folder (a synth after a pnr in one BUILD replaces that
+# layout) and first writes <config>/source.txt: the commits of FLOW_TREE (RTL) and of this
+# folder (flow/), hashes of every RTL, constraint and settings file it reads, and the
+# configuration's variables as the flow saw them; it fails if a hashed file changed before
+# it ended. The reports print the record against FLOW_TREE's RTL and this folder's flow/.
 
 FLOW_HOME    ?= /opt/orfs/flow
 # The monitor (apron_trace) at its default and largest parameters, the trace funnel
@@ -39,6 +42,16 @@ flow_make = TMPDIR=/tmp timeout $(FLOW_TIMEOUT) $(MAKE) -j1 --no-print-directory
 # configuration, into <config>/design.txt, where the report finds its reports and top.
 flow_design = $(call flow_make,$(1)) print-DESIGN_NAME print-DESIGN_NICKNAME > $(FLOW_WORK)/$(1)/design.txt
 
+# $(call flow_source,config): a step's start: an empty flow folder, then the record of what the
+# step reads (values.txt: the variables that flow/<config>/config.mk and flow/common.mk export,
+# as the flow sees them; source.txt from it). $(call flow_recheck,config): its end.
+flow_names  = $(shell sed -n 's/^export \([A-Za-z0-9_]*\).*/\1/p' flow/$(1)/config.mk flow/common.mk)
+flow_source = rm -rf $(addprefix $(FLOW_WORK)/$(1)/,results logs reports objects synth.status pnr.status \
+                design.txt source.txt values.txt) && mkdir -p $(FLOW_WORK)/$(1) \
+  && $(call flow_make,$(1)) print-APRON_ORIGINS $(addprefix print-,$(call flow_names,$(1))) > $(FLOW_WORK)/$(1)/values.txt \
+  && $(PYTHON) flow/report.py source $(FLOW_WORK) $(abspath $(FLOW_TREE)) $(1)
+flow_recheck = $(PYTHON) flow/report.py recheck $(FLOW_WORK) $(abspath $(FLOW_TREE)) $(1)
+
 .PHONY: synth pnr synth-report pnr-report $(FLOW_ALL_CONFIGS:%=synth-%) $(FLOW_ALL_CONFIGS:%=pnr-%)
 
 # Each step leaves <step>.status (PASS or FAIL) and <step>.log; the report fails on a FAIL.
@@ -52,12 +65,12 @@ synth-report:
 	@$(PYTHON) flow/report.py synth $(FLOW_WORK) $(abspath $(FLOW_TREE)) $(FLOW_CONFIGS)
 
 $(FLOW_ALL_CONFIGS:%=synth-%): synth-%:
-	@mkdir -p $(FLOW_WORK)/$*; rm -f $(FLOW_WORK)/$*/synth.status $(FLOW_WORK)/$*/design.txt $(FLOW_WORK)/$*/source.txt
-	@$(PYTHON) flow/report.py source $(FLOW_WORK) $(abspath $(FLOW_TREE)) $*
+	@$(call flow_source,$*)
 	@echo "synth $*: flow synthesis and pre-layout timing, log $(FLOW_WORK)/$*/synth.log"
 	@if { $(call flow_design,$*) \
 	      && $(call flow_make,$*) synth \
-	      && $(call flow_make,$*) run RUN_SCRIPT=$(CURDIR)/flow/prelayout_sta.tcl RUN_LOG_NAME_STEM=prelayout_sta; \
+	      && $(call flow_make,$*) run RUN_SCRIPT=$(CURDIR)/flow/prelayout_sta.tcl RUN_LOG_NAME_STEM=prelayout_sta \
+	      && $(call flow_recheck,$*); \
 	    } > $(FLOW_WORK)/$*/synth.log 2>&1; then echo PASS; else echo FAIL; fi > $(FLOW_WORK)/$*/synth.status
 
 pnr: $(FLOW_CONFIGS:%=pnr-%)
@@ -68,10 +81,9 @@ pnr-report:
 	@$(PYTHON) flow/report.py pnr $(FLOW_WORK) $(abspath $(FLOW_TREE)) $(FLOW_CONFIGS)
 
 $(FLOW_ALL_CONFIGS:%=pnr-%): pnr-%:
-	@mkdir -p $(FLOW_WORK)/$*; rm -f $(FLOW_WORK)/$*/pnr.status $(FLOW_WORK)/$*/design.txt $(FLOW_WORK)/$*/source.txt
-	@$(PYTHON) flow/report.py source $(FLOW_WORK) $(abspath $(FLOW_TREE)) $*
+	@$(call flow_source,$*)
 	@echo "pnr $*: flow to the routed design and its final report, log $(FLOW_WORK)/$*/pnr.log"
-	@if { $(call flow_design,$*) && $(call flow_make,$*) finish; } > $(FLOW_WORK)/$*/pnr.log 2>&1; \
+	@if { $(call flow_design,$*) && $(call flow_make,$*) finish && $(call flow_recheck,$*); } > $(FLOW_WORK)/$*/pnr.log 2>&1; \
 	then echo PASS; else echo FAIL; fi > $(FLOW_WORK)/$*/pnr.status
 
 include tests/gate/gate.mk

@@ -2,11 +2,14 @@
 """Reads the layout flow's reports and prints each figure with its configuration and corner.
 
 usage: report.py synth|pnr WORK_DIR TREE CONFIG...   (WORK_DIR/<config> is one flow's WORK_HOME)
-       report.py source WORK_DIR TREE CONFIG           (before a step: what it reads, source.txt)
+       report.py source|recheck WORK_DIR TREE CONFIG   (at a step's start and end)
 Each configuration's top and nickname come from WORK_DIR/<config>/design.txt, the flow's own
-values written by the step. TREE is the tree whose rtl/ the flow reads; the settings are
-flow/ of the working folder. A missing report, an unparsed line, a failed step or a figure
-out of bounds is a failure; a build whose sources differ from TREE's is reported, not failed.
+values written by the step. TREE is the tree whose rtl/ the flow reads; the constraints and
+settings are flow/ of the working folder. At a step's start, source writes source.txt (both
+commits, hashes of every file read, the configuration's variables as the flow saw them);
+recheck at its end fails if a hashed file changed. A missing report, an unparsed line, a
+failed step or a figure out of bounds is a failure; a build whose sources are not TREE's and
+this folder's, or whose variables were set from outside, is reported, not failed.
 """
 import hashlib
 import json
@@ -88,21 +91,33 @@ def design(config, work):
     return values["DESIGN_NAME"], values["DESIGN_NICKNAME"]
 
 
-def sources(config, tree):
-    """{group: [(path, sha256)]} of what a configuration's flow reads: its top's RTL files from
-    TREE/rtl/<top>.f with the headers they include, its constraint file, and its settings."""
+def rtl_files(config, tree):
+    """The block's RTL as the flow reads it: rtl/<top>.f's lines that flow/common.mk's grep
+    takes, then every header they include, nested includes too. (top, [path]) or None."""
     text = read(config, f"flow/{config}/config.mk")
     top = re.search(r"^export DESIGN_NAME = (\w+)$", text or "", re.M)
     if top is None:
         fail(config, f"no DESIGN_NAME in flow/{config}/config.mk")
         return None
     top = top.group(1)
-    file_list = read(config, f"{tree}/rtl/{top}.f") or ""
-    rtl = [line.strip() for line in file_list.splitlines() if re.fullmatch(r"rtl/\S+\.v", line.strip())]
-    for path in list(rtl):
+    file_list = read(config, f"{tree}/rtl/{top}.f")
+    if file_list is None:
+        return None
+    rtl = [line for line in file_list.split("\n") if re.fullmatch(r"rtl/.*\.v", line)]
+    for path in rtl:
         for header in re.findall(r'^\s*`include "(\S+)"', read(config, f"{tree}/{path}") or "", re.M):
             if f"rtl/{header}" not in rtl:
                 rtl.append(f"rtl/{header}")
+    return top, rtl
+
+
+def sources(config, tree):
+    """{group: [(name, sha256)]} of what a configuration's flow reads: RTL from TREE, the
+    constraint file and the settings from flow/ of the working folder."""
+    found = rtl_files(config, tree)
+    if found is None:
+        return None
+    top, rtl = found
     groups = {"rtl": [(path, f"{tree}/{path}") for path in sorted(rtl)],
               "sdc": [(f"flow/{top}.sdc", f"flow/{top}.sdc")],
               "settings": [(path, path) for path in (f"flow/{config}/config.mk", "flow/common.mk",
@@ -116,6 +131,7 @@ def sources(config, tree):
                     hashed[group].append((name, hashlib.sha256(handle.read()).hexdigest()))
             except OSError:
                 fail(config, f"missing source {path}")
+                return None
     return hashed
 
 
@@ -123,60 +139,133 @@ def group_hash(files):
     return hashlib.sha256("".join(f"{digest}  {name}\n" for name, digest in files).encode()).hexdigest()
 
 
-def commit(tree):
-    """TREE's commit, with '+modified' when its rtl/ or flow/ differ from it."""
+def commit(tree, folder):
+    """The commit of the git work tree whose top is TREE, '+modified' when TREE/folder differs
+    from it; or why there is none."""
+    def git(*args):
+        return subprocess.run(["git", "-C", tree, *args], capture_output=True, text=True,
+                              check=True).stdout.strip()
     try:
-        head = subprocess.run(["git", "-C", tree, "rev-parse", "HEAD"], capture_output=True,
-                              text=True, check=True).stdout.strip()
-        dirty = subprocess.run(["git", "-C", tree, "status", "--porcelain", "--", "rtl", "flow"],
-                               capture_output=True, text=True, check=True).stdout.strip()
+        top = git("rev-parse", "--show-toplevel")
     except (OSError, subprocess.CalledProcessError):
         return "none (not a git work tree)"
+    if os.path.realpath(top) != os.path.realpath(tree):
+        return "none (inside the git work tree of another folder)"
+    try:
+        head = git("rev-parse", "HEAD")
+        dirty = git("status", "--porcelain", "--", folder)
+    except (OSError, subprocess.CalledProcessError) as error:
+        return f"none (git failed: {error})".replace("\n", " ")
     return head + ("+modified" if dirty else "")
 
 
+def flow_values(config, work):
+    """{name: (origin, value)} of the configuration's own variables as the flow saw them
+    (values.txt: the flow's print-APRON_ORIGINS and print-<name> lines)."""
+    text = read(config, f"{work}/values.txt")
+    if text is None:
+        return None
+    printed = {}
+    for line in text.splitlines():
+        match = re.fullmatch(r"(\w+): ?(.*)", line)
+        if not match:
+            fail(config, f"unparsed line in {work}/values.txt: {line!r}")
+            return None
+        printed[match.group(1)] = match.group(2).strip()
+    values = {}
+    for item in printed.get("APRON_ORIGINS", "").split():
+        name, _, origin = item.partition(":")
+        if name not in printed or not origin:
+            fail(config, f"no value of {name} in {work}/values.txt")
+            return None
+        values[name] = (origin, printed[name])
+    if not values:
+        fail(config, f"no APRON_ORIGINS in {work}/values.txt")
+        return None
+    return values
+
+
 def write_source(config, work, tree):
+    """source.txt: the commits, hashes and variables that this step reads; the flow's own
+    file lists must be the ones hashed."""
     hashed = sources(config, tree)
-    if hashed is None or failures:
+    values = flow_values(config, work)
+    if hashed is None or values is None:
         return
-    os.makedirs(work, exist_ok=True)
+    rtl = {f"{tree}/{name}" for name, _ in hashed["rtl"] if name.endswith(".v")}
+    if set(values.get("VERILOG_FILES", ("", ""))[1].split()) != rtl:
+        fail(config, "the flow's VERILOG_FILES are not the files hashed")
+    sdc = os.path.abspath(hashed["sdc"][0][0])
+    if values.get("SDC_FILE", ("", ""))[1] != sdc:
+        fail(config, f"the flow's SDC_FILE is not {sdc}")
+    if failures:
+        return
     with open(f"{work}/source.txt", "w") as handle:
-        handle.write(f"commit {commit(tree)}\n")
+        handle.write(f"rtl_commit {commit(tree, 'rtl')}\n")
+        handle.write(f"settings_commit {commit(os.getcwd(), 'flow')}\n")
         for group, files in hashed.items():
             handle.write(f"{group}_sha256 {group_hash(files)}\n")
+        for name, (origin, value) in sorted(values.items()):
+            handle.write(f"value {name} {origin} {value}\n")
         for group, files in hashed.items():
             for name, digest in files:
                 handle.write(f"file {group} {digest} {name}\n")
 
 
-def check_source(stage, config, work, tree):
-    """Prints the commit and hashes that the build recorded, and whether TREE's match them."""
+def recorded_source(config, work):
+    """{key: value} of source.txt's commit and hash lines, and its overridden variables."""
     path = f"{work}/source.txt"
     text = read(config, path)
     if text is None:
-        return
-    recorded = {}
+        return None, []
+    recorded, overrides = {}, []
     for line in text.splitlines():
-        match = re.fullmatch(r"(commit) (\S+(?: \(not a git work tree\))?)|(\w+_sha256) ([0-9a-f]{64})"
-                             r"|file \w+ [0-9a-f]{64} \S+", line.strip())
+        match = re.fullmatch(r"(rtl_commit|settings_commit) (.+)|(rtl|sdc|settings)_sha256 ([0-9a-f]{64})"
+                             r"|value (\w+) (\w+) ?(.*)|file \w+ [0-9a-f]{64} \S+", line)
         if not match:
             fail(config, f"unparsed line in {path}: {line!r}")
         elif match.group(1):
-            recorded["commit"] = match.group(2)
+            recorded[match.group(1)] = match.group(2)
         elif match.group(3):
             recorded[match.group(3)] = match.group(4)
-    hashed = sources(config, tree)
-    if "commit" not in recorded:
-        fail(config, f"no commit in {path}")
-    else:
-        print(f"{stage} {config}: read commit {recorded['commit']}")
-    for group in ("rtl", "sdc", "settings"):
-        key = f"{group}_sha256"
+        elif match.group(5) and match.group(6) not in ("file", "override"):
+            overrides.append(f"{match.group(5)}={match.group(7)} ({match.group(6).replace('_', ' ')})")
+    for key in ("rtl_commit", "settings_commit", "rtl", "sdc", "settings"):
         if key not in recorded:
             fail(config, f"no {key} in {path}")
-            continue
-        same = hashed is not None and recorded[key] == group_hash(hashed[group])
-        print(f"{stage} {config}: {key} {recorded[key]} ({'same as' if same else 'differs from'} {tree})")
+            return None, []
+    return recorded, overrides
+
+
+def recheck_source(config, work, tree):
+    """At the end of a step: the files hashed at its start are unchanged."""
+    recorded, _ = recorded_source(config, work)
+    hashed = sources(config, tree)
+    if recorded is None or hashed is None:
+        return
+    for group in ("rtl", "sdc", "settings"):
+        if recorded[group] != group_hash(hashed[group]):
+            fail(config, f"the {group} files changed while the step ran")
+
+
+def check_source(stage, config, work, tree):
+    """Prints the commits and hashes that the build recorded, whether TREE's RTL and this
+    folder's flow/ match them, and any variable not set by the configuration's files.
+    Returns True when everything matches."""
+    recorded, overrides = recorded_source(config, work)
+    if recorded is None:
+        return True
+    hashed = sources(config, tree)
+    print(f"{stage} {config}: read RTL of commit {recorded['rtl_commit']}, "
+          f"settings of commit {recorded['settings_commit']}")
+    same_all = not overrides
+    for group, where in (("rtl", tree), ("sdc", "./flow"), ("settings", "./flow")):
+        same = hashed is not None and recorded[group] == group_hash(hashed[group])
+        same_all = same_all and same
+        print(f"{stage} {config}: {group}_sha256 {recorded[group]} ({'same as' if same else 'differs from'} {where})")
+    for override in overrides:
+        print(f"{stage} {config}: variable set outside the configuration's files: {override}")
+    return same_all
 
 
 def synth(config, work, reports, top):
@@ -257,15 +346,18 @@ def pnr(config, work, reports, logs, top):
 
 
 def main():
-    if len(sys.argv) < 5 or sys.argv[1] not in ("synth", "pnr", "source"):
+    if len(sys.argv) < 5 or sys.argv[1] not in ("synth", "pnr", "source", "recheck"):
         sys.exit(__doc__)
     stage, work_dir, tree = sys.argv[1], sys.argv[2], sys.argv[3]
-    if stage == "source":
-        write_source(sys.argv[4], f"{work_dir}/{sys.argv[4]}", tree)
+    if stage in ("source", "recheck"):
+        config = sys.argv[4]
+        (write_source if stage == "source" else recheck_source)(config, f"{work_dir}/{config}", tree)
         sys.exit(1 if failures else 0)
+    others = []
     for config in sys.argv[4:]:
         work = f"{work_dir}/{config}"
-        check_source(stage, config, work, tree)
+        if not check_source(stage, config, work, tree):
+            others.append(config)
         names = design(config, work)
         if names is None:
             step_passed(config, work, stage)
@@ -276,6 +368,8 @@ def main():
             synth(config, work, f"{work}/reports/{flow_dir}", top)
         else:
             pnr(config, work, f"{work}/reports/{flow_dir}", f"{work}/logs/{flow_dir}", top)
+    if others:
+        print(f"{stage}: read sources other than these for {' '.join(others)} (above)")
     print(f"{stage}: {'FAILED, ' + str(len(failures)) + ' problem(s)' if failures else 'all figures read, all checks met'}")
     sys.exit(1 if failures else 0)
 
