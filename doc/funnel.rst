@@ -615,11 +615,15 @@ Tests are written from this document by someone other than the designer.
   one active input, every run closes RUN_IDLE cycles after its last record.
 * A system test with several monitors (EXT_TIMEBASE = 1) on one funnel checks that every
   START record's cycle and delta chain is on the funnel's time axis.
-* Bound checkers: AXI4-Stream rules on ``m_axis`` (the slice's checker) and on each
-  ``s_axis`` (no tready dependence on tvalid), ``q_pop`` only with ``q_valid``, at most
-  one ``q_pop`` a cycle, FIFO level never above IN_DEPTH, ``out_valid`` only with a
-  queued input or an open run, tid constant within a run, the idle close exactly at
-  *idle_reached*, ``ts_value`` + 1 each cycle out of reset.
+* Bound checkers: AXI4-Stream rules on ``m_axis`` (the slice's checker); on each
+  ``s_axis`` the funnel's side only: ``s_axis_tready`` 0 in reset, else from the enable
+  bit and the level alone, high until a take or a re-enable, and the FIFO written exactly
+  with the records taken while enabled. The source's hold rule is not checked: a monitor
+  reset apart from its input withdraws a record held off by tready, which is never written
+  nor emitted. Every record out is one taken on its input, once and in order; ``q_pop``
+  only with ``q_valid``, at most one ``q_pop`` a cycle, FIFO level never above IN_DEPTH,
+  ``out_valid`` only with a queued input or an open run, tid constant within a run, the
+  idle close exactly at *idle_reached*, ``ts_value`` + 1 each cycle out of reset.
 * Proofs (SymbiYosys, unbounded): the input unit's tready rule, FIFO level and order, check
   table, the MALFORMED rewrite and counters (with their saturation, from any state); the
   arbiter with the output slice against a model of the run rule, idle close included

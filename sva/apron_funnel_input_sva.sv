@@ -1,6 +1,7 @@
-// Bound checker for apron_funnel_input: the s_axis handshake, the tready rule (0 in reset),
-// FIFO order and capacity against a shadow queue, q_final, the enable gate, the check with the
-// MALFORMED rewrite of the stored type, and the counters.
+// Bound checker for apron_funnel_input: the funnel's side of s_axis (tready 0 in reset, the tready
+// rule, the FIFO written only with records taken), FIFO order and capacity against a shadow
+// queue, q_final, the enable gate, the check with the MALFORMED rewrite of the stored type, and
+// the counters. The source's side is not checked: a monitor reset withdraws a stalled record.
 module apron_funnel_input_sva #(
     parameter integer TDATA_WIDTH = 128,
     parameter integer IN_DEPTH    = 4
@@ -25,7 +26,10 @@ module apron_funnel_input_sva #(
     input wire [           31:0] passed_count,
     input wire [           31:0] discarded_count,
     input wire [           31:0] stall_count,
-    input wire [           31:0] malformed_count
+    input wire [           31:0] malformed_count,
+    // the FIFO's storage write port
+    input wire                   fifo_wr_en,
+    input wire [  TDATA_WIDTH:0] fifo_wr_data
 );
 
   wire write = s_axis_tvalid && s_axis_tready && enable;
@@ -35,20 +39,20 @@ module apron_funnel_input_sva #(
   // the record as the FIFO must store it: a malformed one with TYPE 15, the rest as taken
   wire [TDATA_WIDTH-1:0] expected_stored = any_err ?
       {s_axis_tdata[TDATA_WIDTH-1:4], RecMalformed} : s_axis_tdata;
+  wire [TDATA_WIDTH:0] expected_word = {s_axis_tlast, expected_stored};
 
-  // AXI4-Stream rules of the source: tvalid held until the handshake, payload stable.
-  a_s_tvalid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready |=>
-      s_axis_tvalid)
-  else $error("funnel_input: s_axis_tvalid dropped before the handshake");
+  // The monitor and this input have separate resets, so the source's hold rule does not bind:
+  // a monitor reset drops tvalid of a record held off by tready, without a handshake, and tdata
+  // may change. The funnel's side: its storage is written exactly with the records taken while
+  // enabled, each as the FIFO must store it, so a withdrawn record, never taken, is never
+  // written; the shadow FIFO below follows the takes alone.
+  a_write_is_take :
+  assert property (@(posedge clk) fifo_wr_en == write)
+  else $error("funnel_input: FIFO write %0b, record taken while enabled %0b", fifo_wr_en, write);
 
-  a_s_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready |=> $stable(
-      s_axis_tdata
-  ) && $stable(
-      s_axis_tlast
-  ))
-  else $error("funnel_input: s_axis payload changed while stalled");
+  a_write_data :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_wr_en |-> fifo_wr_data == expected_word)
+  else $error("funnel_input: FIFO write %h, record taken %h", fifo_wr_data, expected_word);
 
   a_disabled_ready :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> s_axis_tready)
@@ -99,6 +103,7 @@ module apron_funnel_input_sva #(
       a_queued :
       assert (q_valid == (shadow.size() > 0))
       else $error("funnel_input: q_valid %0b with %0d records queued", q_valid, shadow.size());
+      // from the enable and the records queued alone: a withdrawal takes no room
       a_ready_rule :
       assert (s_axis_tready == (!enable || shadow.size() < IN_DEPTH))
       else
@@ -129,7 +134,7 @@ module apron_funnel_input_sva #(
       assert (malformed_count == exp_malformed)
       else $error("funnel_input: MALFORMED %0d expected %0d", malformed_count, exp_malformed);
       if (q_pop && shadow.size() > 0) void'(shadow.pop_front());
-      if (write) shadow.push_back({s_axis_tlast, expected_stored});
+      if (write) shadow.push_back(expected_word);
       exp_passed <= count_next(passed_count, write, counter_clear);
       exp_discarded <= count_next(discarded_count, discard, counter_clear);
       exp_stalled <= count_next(stall_count, s_axis_tvalid && !s_axis_tready, counter_clear);
@@ -147,10 +152,18 @@ module apron_funnel_input_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) q_valid && q_data[3:0] == RecMalformed);
   c_full_and_pop :
   cover property (@(posedge clk) disable iff (!rst_n) !s_axis_tready && q_pop);
+  // a record held off by tready, then withdrawn by its monitor's reset
+  c_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready ##1
+      !s_axis_tvalid);
 
 endmodule
 
 bind apron_funnel_input apron_funnel_input_sva #(
     .TDATA_WIDTH(TDATA_WIDTH),
     .IN_DEPTH(IN_DEPTH)
-) u_funnel_input_sva (.*);
+) u_funnel_input_sva (
+    .*,
+    .fifo_wr_en  (u_ram.wr_en),
+    .fifo_wr_data(u_ram.wr_data)
+);

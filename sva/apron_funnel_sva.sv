@@ -1,6 +1,7 @@
-// Bound checker for apron_funnel at its ports: AXI4-Stream rules on every s_axis input (tready
-// 0 in reset) and on m_axis (tid included), the shared time stepping by one, the run structure
-// of the merged stream, and every record out being one taken on its input, once and in order.
+// Bound checker for apron_funnel at its ports and enable bits: the funnel's side of every s_axis
+// input (tready 0 in reset, kept high until a take), AXI4-Stream rules on m_axis (tid included),
+// the shared time stepping by one, the run structure of the merged stream, and every record out
+// being one taken on its input, once and in order.
 module apron_funnel_sva #(
     parameter integer NUM_SOURCES = 4,
     parameter integer TDATA_WIDTH = 128,
@@ -17,7 +18,8 @@ module apron_funnel_sva #(
     input wire [            TDATA_WIDTH-1:0] m_axis_tdata,
     input wire                               m_axis_tlast,
     input wire [                        2:0] m_axis_tid,
-    input wire [                       63:0] ts_value
+    input wire [                       63:0] ts_value,
+    input wire [            NUM_SOURCES-1:0] ctrl_enable
 );
 
   localparam integer N = NUM_SOURCES;
@@ -34,18 +36,17 @@ module apron_funnel_sva #(
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_input
-      a_s_tvalid_held :
-      assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid[g] && !s_axis_tready[g]
-          |=> s_axis_tvalid[g])
-      else $error("funnel: s_axis_tvalid[%0d] dropped before the handshake", g);
-      a_s_payload_stable :
-      assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid[g] && !s_axis_tready[g]
-          |=> $stable(
-          s_axis_tdata[g*W+:W]
-      ) && $stable(
-          s_axis_tlast[g]
+      // A monitor is reset apart from its input, so it may drop tvalid of a record held off by
+      // tready, without a handshake: the source's hold rule is not checked. Such a record is
+      // never taken, so it can leave only by failing a_record_known below. The funnel's side:
+      // room comes from the level, which only a take raises, so tready stays high until a take,
+      // whatever tvalid does, except when the input is enabled again (its FIFO may be full).
+      a_s_tready_kept :
+      assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready[g] && !s_axis_tvalid[g]
+          |=> s_axis_tready[g] || $rose(
+          ctrl_enable[g]
       ))
-      else $error("funnel: s_axis[%0d] payload changed while stalled", g);
+      else $error("funnel: s_axis_tready[%0d] fell without a record taken", g);
       // no record is taken in a reset cycle, the first included: it would be cleared
       a_s_tready_in_reset :
       assert property (@(posedge clk) !rst_n |-> !s_axis_tready[g])

@@ -147,6 +147,12 @@ $(eval $(call funnel_sys_test,three_cores_backpressure,$(CASES_OUT)/rv32/calls.e
 # the funnel reset alone once while the monitors run: the shared time jumps
 $(eval $(call funnel_sys_test,three_cores_funnel_reset,$(FUNNEL_SYS_ELFS),+seed=3 +tready=1000 +funnel_reset=1000 +funnel_reset_len=4))
 
+# ---- a monitor reset alone while its record waits for tready: the record is withdrawn without
+# a handshake, the monitor starts again with START; on two inputs while the others have records
+# queued, m_axis_tready low until the drain (tb_funnel.sv, directed_monitor_reset)
+$(eval $(call funnel_test,n4_w128,monitor_reset,+test=monitor_reset +seed=98))
+$(eval $(call funnel_test,n8_w128,monitor_reset,+test=monitor_reset +seed=99))
+
 # ---- targets: every funnel test, and the two figures the README quotes
 .PHONY: funnel funnel-figures
 funnel: $(filter $(RESULTS)/funnel/%,$(TEST_RESULTS))

@@ -218,6 +218,12 @@ module tb_funnel #(
   int sink_mark;
   int n_idle_closes = 0;
   int type8_records = 0;
+  // A monitor reset alone: for mon_reset_left cycles its source offers nothing; the bus keeps
+  // the withdrawn record's payload (src_keep_data) or carries another.
+  int mon_reset_left[N];
+  bit src_keep_data[N];
+  record_t withdrawn_data[$];
+  int withdrawn_tid[$];
 
   function automatic record_t tag_record(int i, int num, bit [3:0] rtype);
     record_t r = random_payload();
@@ -236,20 +242,42 @@ module tb_funnel #(
   endtask
 
   task automatic scripted_source(int i);
+    if (mon_reset_left[i] > 0) begin
+      mon_reset_left[i]--;
+      return;
+    end
     if (src_presenting[i]) return;
     if (scr_q[i].size() > 0 && scr_q[i][0].not_before <= cycle) begin
       scr_rec_t r = scr_q[i].pop_front();
       src_data[i] = r.data;
       src_last[i] = r.last;
       src_presenting[i] = 1;
+      src_keep_data[i] = 0;
       src_offered[i]++;
     end else if (scr_q[i].size() == 0 && scr_streaming[i]) begin
       src_data[i] = tag_record(i, scr_stream_next[i], scr_stream_next[i] == 1 ? RecStart : 4'd2);
       src_last[i] = 0;
       scr_stream_next[i]++;
       src_presenting[i] = 1;
+      src_keep_data[i]  = 0;
       src_offered[i]++;
     end
+  endtask
+
+  // The monitor of input i is reset alone for len cycles from cycle 'at' while its record
+  // waits for tready: s_axis_tvalid falls without a handshake (the funnel input has its own
+  // reset), the bus keeps the withdrawn record's payload (keep) or carries random values, and
+  // the next queued record is offered after the reset.
+  task automatic monitor_reset_at(int i, longint at, int len, bit keep);
+    if (cycle > at) fail($sformatf("monitor reset of input %0d for cycle %0d is late", i, at));
+    until_cycle(at);
+    if (!src_presenting[i] || s_axis_tready[i] !== 1'b0)
+      fail($sformatf("monitor reset of input %0d: no record waiting for tready", i));
+    withdrawn_data.push_back(src_data[i]);
+    withdrawn_tid.push_back(i);
+    src_presenting[i] = 0;
+    src_keep_data[i]  = keep;
+    mon_reset_left[i] = len;
   endtask
 
   // ------------------------------------------------------------------ AXI4-Lite driver
@@ -508,9 +536,15 @@ module tb_funnel #(
         src_offered[i]++;
       end
       s_axis_tvalid[i] = src_presenting[i];
-      // the payload of an idle input is random, as a monitor's may be
-      s_axis_tdata[i*W+:W] = src_presenting[i] ? src_data[i][W-1:0] : random_payload();
-      s_axis_tlast[i] = src_presenting[i] ? src_last[i] : chance(500);
+      // the payload of an idle input is random, as a monitor's may be, or still the record
+      // its monitor withdrew
+      if (src_presenting[i] || src_keep_data[i]) begin
+        s_axis_tdata[i*W+:W] = src_data[i][W-1:0];
+        s_axis_tlast[i] = src_last[i];
+      end else begin
+        s_axis_tdata[i*W+:W] = random_payload();
+        s_axis_tlast[i] = chance(500);
+      end
     end
     case (tready_mode)
       0: m_axis_tready = 1;
@@ -1608,6 +1642,127 @@ module tb_funnel #(
     expect_beats("first record after the reset", "S0 0.3");
   endtask
 
+  // A monitor reset alone while its record waits for tready: the record is withdrawn (tvalid
+  // falls without a handshake) and never taken; the monitor starts again with START, which
+  // the check accepts inside the funnel's session. With m_axis_tready low from the reset on,
+  // inputs 0 and 2 fill their FIFOs and then withdraw three records each (a RETIRE, then two
+  // STARTs; monitor resets of 1, 2 and 3 cycles, the payload kept or not) while inputs 1 and 3
+  // have records queued and input 1 one more waiting; then the output drains. Times below are
+  // funnel times (cycle 0 the first with rst_n high), d is IN_DEPTH.
+  task automatic directed_monitor_reset();
+    longint d = IN_DEPTH;
+    longint t0, p, q;
+    int first_beat;
+    string exp;
+    bit [31:0] data;
+    bus_settle();
+    sink_ready = 0;
+    do_reset(2);
+    t0 = reset_end_cycle;
+    first_beat = sink_log.size();
+    sink_mark = first_beat;
+    // input 0 from cycle 1: START, RETIREs taken 1 .. d, 0.11 offered from d + 1 and waiting
+    for (int k = 1; k <= int'(d); k++) offer(0, k, k == 1 ? RecStart : 4'd2, 0, t0 + 1);
+    offer(0, 11, 4'd2, 0, t0 + 1);
+    offer(0, 12, RecStart, 0, t0 + 1);
+    offer(0, 13, RecStart, 0, t0 + 1);
+    offer(0, 14, RecStart, 0, t0 + 1);
+    offer(0, 15, 4'd2, 0, t0 + 1);
+    // input 2 from cycle 3: taken 3 .. d + 2, 2.11 (with tlast) waiting from d + 3
+    for (int k = 1; k <= int'(d); k++) offer(2, k, k == 1 ? RecStart : 4'd2, 0, t0 + 3);
+    offer(2, 11, 4'd2, 1, t0 + 3);
+    offer(2, 12, RecStart, 0, t0 + 3);
+    offer(2, 13, RecStart, 1, t0 + 3);
+    offer(2, 14, RecStart, 0, t0 + 3);
+    offer(2, 15, 4'd2, 0, t0 + 3);
+    // input 1: full, and 1.(d + 1) waiting until the drain (taken, not withdrawn); input 3: a
+    // START and a RETIRE with tlast
+    for (int k = 1; k <= int'(d) + 1; k++) offer(1, k, k == 1 ? RecStart : 4'd2, 0, t0 + 1);
+    offer(3, 1, RecStart, 0, t0 + 1);
+    offer(3, 2, 4'd2, 1, t0 + 1);
+    // the withdrawals, in time order: 0.11 waits 1 cycle, reset 1 (new payload); 0.12 waits 3,
+    // reset 2 (payload kept); 2.11 waits 4, reset 3 (kept); 0.13 waits 2, reset 3 (new); 2.12
+    // waits 1, reset 1 (new); 2.13 waits 2, reset 2 (kept)
+    monitor_reset_at(0, t0 + d + 2, 1, 0);
+    monitor_reset_at(0, t0 + d + 6, 2, 1);
+    monitor_reset_at(2, t0 + d + 7, 3, 1);
+    monitor_reset_at(0, t0 + d + 10, 3, 0);
+    monitor_reset_at(2, t0 + d + 11, 1, 0);
+    monitor_reset_at(2, t0 + d + 14, 2, 1);
+    // 0.14 waits from d + 13, 2.14 from d + 16; the funnel saw no reset: every session open,
+    // nothing malformed, the run on 0 open with its opening SOURCE record in the output slice
+    until_cycle(t0 + d + 20);
+    if (!src_presenting[0] || src_data[0][63:32] != 14 || !src_presenting[2] ||
+        src_data[2][63:32] != 2014)
+      fail("monitor reset: the STARTs after the resets are not waiting");
+    read_expect(RegStatus, 32'h8 | (32'hF << 8) | (32'hF << 16),
+                "STATUS: run open on 0, sessions and queues of inputs 0 .. 3");
+    for (int i = 0; i < 4; i++) begin
+      read_expect(counter_addr(i, 0), (i == 3) ? 2 : 32'(d), "PASSED before the drain");
+      read_expect(counter_addr(i, 1), 0, "DISCARDED before the drain");
+      read_expect(counter_addr(i, 3), 0, "MALFORMED before the drain");
+    end
+    read_expect(RegErrSticky, 0, "ERR_STICKY before the drain");
+    read_expect(RegIrqStatus, 0, "IRQ_STATUS before the drain");
+    // STALLED counts the cycles each record waited, withdrawn ones included, and no reset cycle
+    p = cycle + 2;
+    read_at(p, counter_addr(0, 2), data);
+    expect_value(data, 32'(p - t0 - d - 7), "STALLED_0 before the drain");
+    p = cycle + 2;
+    read_at(p, counter_addr(1, 2), data);
+    expect_value(data, 32'(p - t0 - d - 1), "STALLED_1 before the drain");
+    p = cycle + 2;
+    read_at(p, counter_addr(2, 2), data);
+    expect_value(data, 32'(p - t0 - d - 9), "STALLED_2 before the drain");
+    read_expect(counter_addr(3, 2), 0, "STALLED_3 before the drain");
+    // the drain from q: each run opens in round-robin order, its input's last record ends it
+    // while another input waits; the STARTs after the resets follow their sessions' records;
+    // the last run stays open and closes RUN_IDLE cycles after its last record
+    bus_settle();
+    q = cycle + 2;
+    until_cycle(q);
+    sink_ready = 1;
+    exp = "S0";
+    for (int k = 1; k <= int'(d); k++) exp = {exp, $sformatf(" 0.%0d", k)};
+    exp = {exp, " 0.14 0.15L S1"};
+    for (int k = 1; k <= int'(d) + 1; k++)
+      exp = {exp, $sformatf(" 1.%0d%s", k, (k == int'(d) + 1) ? "L" : "")};
+    exp = {exp, " S2"};
+    for (int k = 1; k <= int'(d); k++) exp = {exp, $sformatf(" 2.%0d", k)};
+    exp = {exp, " 2.14 2.15L S3 3.1 3.2 C3"};
+    expect_beats("monitor reset: drain", exp);
+    expect_quiet("monitor reset: drain", 10);
+    // nothing of a withdrawn record left the funnel: neither its tag nor its payload
+    for (int k = first_beat; k < sink_log.size(); k++)
+      foreach (withdrawn_data[j])
+        if (sink_log[k].data[63:32] == withdrawn_data[j][63:32] ||
+        sink_log[k].data[W-1:0] == withdrawn_data[j][W-1:0])
+          fail($sformatf(
+               "monitor reset: withdrawn record %0d.%0d on m_axis at cycle %0d",
+               withdrawn_tid[j],
+               int'(withdrawn_data[j][63:32]) % 1000,
+               sink_log[k].at
+               ));
+    if (withdrawn_data.size() != 6)
+      fail($sformatf("monitor reset: %0d records withdrawn, 6 expected", withdrawn_data.size()));
+    $display("tb_funnel: %0d records withdrawn by a monitor reset, none on m_axis",
+             withdrawn_data.size());
+    // counters after the drain (q - t0 is the drain's first cycle)
+    read_expect(RegStatus, 32'h3 | (32'hF << 8), "STATUS after the drain: sessions still open");
+    for (int i = 0; i < 4; i++) begin
+      read_expect(counter_addr(i, 0), (i == 3) ? 2 : (i == 1) ? 32'(d + 1) : 32'(d + 2),
+                  "PASSED after the drain");
+      read_expect(counter_addr(i, 1), 0, "DISCARDED after the drain");
+      read_expect(counter_addr(i, 3), 0, "MALFORMED after the drain");
+    end
+    read_expect(counter_addr(0, 2), 32'(q - t0 - d - 6), "STALLED_0 after the drain");
+    read_expect(counter_addr(1, 2), 32'(q - t0 + 3), "STALLED_1 after the drain");
+    read_expect(counter_addr(2, 2), 32'(q - t0 + d - 3), "STALLED_2 after the drain");
+    read_expect(counter_addr(3, 2), 0, "STALLED_3 after the drain");
+    read_expect(RegErrSticky, 0, "ERR_STICKY after the drain");
+    read_expect(RegIrqStatus, 0, "IRQ_STATUS after the drain");
+  endtask
+
   // run_count saturation: a run of exactly HOLD = 65535 records, then a run of more than
   // 65536 records at HOLD 0 ended by a write of HOLD 65535.
   task automatic directed_long_run();
@@ -1677,7 +1832,7 @@ module tb_funnel #(
     hold_wide = $test$plusargs("hold_wide");
     if (!$value$plusargs("src_stall=%d", src_stall)) src_stall = 0;
     // the directed tests script the sources, the sink and the bus timing from the start
-    scripted = test_name == "directed" || test_name == "long_run";
+    scripted = test_name == "directed" || test_name == "long_run" || test_name == "monitor_reset";
     if (scripted) begin
       bus_exact   = 1;
       tready_mode = 4;
@@ -1774,6 +1929,10 @@ module tb_funnel #(
       "long_run": begin
         if (N < 2) fail("long_run needs two sources");
         directed_long_run();
+      end
+      "monitor_reset": begin
+        if (N < 4) fail("monitor_reset needs four sources");
+        directed_monitor_reset();
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
