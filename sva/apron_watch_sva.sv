@@ -108,9 +108,28 @@ module apron_watch_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) ar_count - r_count <= 1)
   else $error("watch bus: %0d reads outstanding", ar_count - r_count);
 
-  a_one_write_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) writes_in - b_count <= 1)
-  else $error("watch bus: %0d writes outstanding", writes_in - b_count);
+  // A write may be issued before the previous write's response: one performed and waiting for
+  // BREADY, and one whose address and data sit in the holding registers. With no response
+  // waiting a held pair is performed at once, so at most one is taken and unanswered. Each
+  // holding register keeps one request, so the same bound holds for addresses and for data
+  // words taken alone.
+  wire [31:0] writes_max = s_axil_bvalid ? 32'd2 : 32'd1;
+
+  a_writes_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_in - b_count <= writes_max)
+  else
+    $error("watch bus: %0d writes outstanding with BVALID %0b", writes_in - b_count, s_axil_bvalid);
+
+  a_halves_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_count - b_count <= writes_max && w_count - b_count <= writes_max)
+  else
+    $error(
+        "watch bus: %0d addresses and %0d data words outstanding with BVALID %0b",
+        aw_count - b_count,
+        w_count - b_count,
+        s_axil_bvalid
+    );
 
   a_bresp_code :
   assert property (@(posedge clk) disable iff (!rst_n)

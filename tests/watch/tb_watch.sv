@@ -604,7 +604,7 @@ module tb_watch;
   // happen at known cycles. Pins driven in cycle c are judged in capture cycle c + 1 and show
   // on trig_pulse and trig_out in c + 2. Each scenario states what it expects, derived from
   // doc/watch.rst by hand; the reference is compared in every cycle besides.
-  bit dir_mode;  // +test=directed or +test=long: the directed tests
+  bit dir_mode;  // +test=directed, +test=long or +test=two_writes: the directed tests
   bit bus_exact;  // AW and W without delay: a write pushed before cycle c is performed in c + 1
   int pair_rate;  // percent of random operations that are a write and a read in one cycle
   int n_pairs = 0;
@@ -622,6 +622,22 @@ module tb_watch;
   longint reset_end_cyc;  // the first cycle out of the last reset
   bit prev_do_reset;
   int n_dir_checks = 0;
+
+  // The write channel driven by the test itself, cycle by cycle (man_bus): the bench's write
+  // model and its ready and response rules are off, and the test tells the reference in which
+  // cycle the specification performs each write (man_perform, taken once).
+  bit man_bus;
+  bit man_awvalid, man_wvalid, man_bready;
+  bit [11:0] man_awaddr;
+  bit [31:0] man_wdata;
+  bit [3:0] man_wstrb;
+  bit man_perform;
+  bit [11:0] man_wr_addr;
+  bit [31:0] man_wr_data;
+  bit [3:0] man_wr_strb;
+  // the write channel's outputs as the cycle's body saw them
+  logic man_obs_awready, man_obs_wready, man_obs_bvalid;
+  logic [1:0] man_obs_bresp;
 
   localparam longint XMask = (XLEN == 64) ? -64'sd1 : 64'h0000_0000_FFFF_FFFF;
   // program counters above 2^32 at XLEN 64, so that the high halves take part
@@ -1673,6 +1689,105 @@ module tb_watch;
     rd_expect(slot_addr(1, 12), 32'h0000_0001, "SLOT_STATE of slot 1 after the window");
   endtask
 
+  // ---- two writes outstanding, with the test's own write channel. The monitor's
+  // specification, "Register map", protocol: AW and W each go into a holding register (AWREADY
+  // high while no address is held, WREADY while no data is held); the write is performed in the
+  // first cycle with both held and no response waiting, BVALID rises at the end of that cycle
+  // and holds with BRESP until BREADY. AXI4-Lite lets the master give the second write's AW and
+  // W while the first response waits: they are taken and held, and the write is performed in
+  // the cycle after the first response is taken. Cycles count from the first after a reset;
+  // BREADY is low until the first response is to be taken. w_first: the second write's W is
+  // taken before its AW.
+
+  // One cycle of the master: AW, W and BREADY of the cycle; then the cycle's AWREADY, WREADY and
+  // BVALID (with BRESP OKAY) as the protocol gives them.
+  task automatic tw_cycle(string step, bit awvalid, bit [11:0] awaddr, bit wvalid, bit [31:0] wdata,
+                          bit bready, bit exp_awready, bit exp_wready, bit exp_bvalid);
+    man_awvalid = awvalid;
+    man_awaddr  = awaddr;
+    man_wvalid  = wvalid;
+    man_wdata   = wdata;
+    man_wstrb   = 4'hF;
+    man_bready  = bready;
+    tick();
+    $display(
+        "two writes, cycle %0d after reset: AWVALID %b WVALID %b BREADY %b; AWREADY %b WREADY %b BVALID %b BRESP %b (%s)",
+        cyc - 1 - reset_end_cyc, awvalid, wvalid, bready, man_obs_awready, man_obs_wready,
+        man_obs_bvalid, man_obs_bresp, step);
+    n_dir_checks++;
+    if (man_obs_awready !== exp_awready || man_obs_wready !== exp_wready ||
+        man_obs_bvalid !== exp_bvalid || (exp_bvalid && man_obs_bresp !== 2'b00))
+      dir_fail($sformatf(
+               "two writes, %s (cycle %0d after reset): AWREADY %b WREADY %b BVALID %b BRESP %b, expected %b %b %b%s",
+               step,
+               cyc - 1 - reset_end_cyc,
+               man_obs_awready,
+               man_obs_wready,
+               man_obs_bvalid,
+               man_obs_bresp,
+               exp_awready,
+               exp_wready,
+               exp_bvalid,
+               exp_bvalid ? " OKAY" : ""
+               ));
+  endtask
+
+  // the reference performs this write in the next cycle
+  task automatic tw_perform(bit [11:0] addr, bit [31:0] data);
+    man_perform = 1'b1;
+    man_wr_addr = addr;
+    man_wr_data = data;
+    man_wr_strb = 4'hF;
+  endtask
+
+  task automatic dir_two_writes(bit w_first, bit [31:0] d_first, bit [31:0] d_second);
+    int hold = 5;  // cycles with the second write held and the first response waiting
+    bit [11:0] a_lo = cmp_addr(0, 4), b_lo = cmp_addr(0, 12);
+    string order = w_first ? "W before AW" : "AW and W together";
+    while (!bus_idle() || wq.size() != 0 || rq.size() != 0 || in_reset) tick();
+    man_bus = 1'b1;
+    man_awvalid = 1'b0;
+    man_wvalid = 1'b0;
+    man_bready = 1'b0;
+    man_perform = 1'b0;
+    in_reset = 1'b1;
+    reset_left = 3;
+    ticks(3);
+    if (in_reset) dir_fail("two writes: the reset did not end");
+    // first cycle after reset: nothing held, both halves of the first write taken
+    tw_cycle({order, ", first write taken"}, 1, a_lo, 1, d_first, 0, 1, 1, 0);
+    n_dir_checks++;
+    if (reset_end_cyc != cyc - 1) dir_fail("two writes: the first write not in the first cycle");
+    // both held: the first write is performed; the master offers the second, not taken
+    tw_perform(a_lo, d_first);
+    tw_cycle({order, ", first write performed"}, !w_first, b_lo, 1, d_second, 0, 0, 0, 0);
+    // the holds free again, the first response waiting
+    tw_cycle({order, ", second write offered"}, !w_first, b_lo, 1, d_second, 0, 1, 1, 1);
+    if (w_first) begin
+      // the data held, no address: the second write's AW taken
+      tw_cycle({order, ", second AW taken"}, 1, b_lo, 0, 0, 0, 1, 0, 1);
+    end
+    // both halves held, a response waiting: nothing performed, BVALID and BRESP held
+    for (int k = 0; k < hold; k++)
+      tw_cycle($sformatf("%s, held %0d", order, k), 0, 0, 0, 0, 0, 0, 0, 1);
+    // the first response taken at the end of this cycle
+    tw_cycle({order, ", first response taken"}, 0, 0, 0, 0, 1, 0, 0, 1);
+    // the first cycle with both held and no response waiting
+    tw_perform(b_lo, d_second);
+    tw_cycle({order, ", second write performed"}, 0, 0, 0, 0, 1, 0, 0, 0);
+    tw_cycle({order, ", second response taken"}, 0, 0, 0, 0, 1, 1, 1, 1);
+    tw_cycle({order, ", idle"}, 0, 0, 0, 0, 1, 1, 1, 0);
+    man_bus = 1'b0;
+    // comparator 0 is disabled after reset: both writes are OKAY and hold all 32 bits
+    rd_expect(a_lo, d_first, {order, ": CMP_A_LO of comparator 0, the first write"});
+    rd_expect(b_lo, d_second, {order, ": CMP_B_LO of comparator 0, the second write"});
+    rd_expect(cmp_addr(0, 0), 0, {order, ": CMP_CFG of comparator 0 at its reset value"});
+    if (XLEN == 64) begin
+      rd_expect(cmp_addr(0, 8), 0, {order, ": CMP_A_HI of comparator 0 at its reset value"});
+      rd_expect(cmp_addr(0, 16), 0, {order, ": CMP_B_HI of comparator 0 at its reset value"});
+    end
+  endtask
+
   // random: a write and a read performed in the same cycle
   task automatic gen_pair();
     int i = int'(below(NUM_CMP));
@@ -1725,8 +1840,10 @@ module tb_watch;
     if (!$value$plusargs("ts_base=%h", ts_base)) ts_base = 64'h0000_0000_0000_0100;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 300000;
     if (!$value$plusargs("test=%s", test_name)) test_name = "program";
+    // a test of the bus alone: the tap stays idle and no slot fires
+    if (test_name == "two_writes" && !$test$plusargs("min_fires=")) min_fires = 0;
     if (!$value$plusargs("pair_rate=%d", pair_rate)) pair_rate = 0;
-    dir_mode = test_name == "directed" || test_name == "long";
+    dir_mode = test_name == "directed" || test_name == "long" || test_name == "two_writes";
     if (dir_mode) begin
       // no program, no random bus traffic: the directed tests drive both
       op_rate = 0;
@@ -1759,7 +1876,10 @@ module tb_watch;
         dir_driver();
       join_none
       if (test_name == "long") dir_long();
-      else begin
+      else if (test_name == "two_writes") begin
+        dir_two_writes(0, 32'h1111_1111, 32'h2222_2222);
+        dir_two_writes(1, 32'h3333_3333, 32'h4444_4444);
+      end else begin
         dir_ranges();
         dir_sources();
         dir_sequences();
@@ -1830,6 +1950,12 @@ module tb_watch;
       obs_pulse[cyc] = 8'(trig_pulse);
       obs_out[cyc]   = trig_out;
     end
+    if (man_bus) begin
+      man_obs_awready = s_axil_awready;
+      man_obs_wready  = s_axil_wready;
+      man_obs_bvalid  = s_axil_bvalid;
+      man_obs_bresp   = s_axil_bresp;
+    end
     if (stepped) begin
       if (trig_pulse !== NUM_CMP'(wdpi_trig_pulse()))
         fail($sformatf("trig_pulse %b, expected %b", trig_pulse, NUM_CMP'(wdpi_trig_pulse())));
@@ -1838,8 +1964,8 @@ module tb_watch;
       if (irq !== 1'(wdpi_irq())) fail($sformatf("irq %b, expected %0d", irq, wdpi_irq()));
       if (trig_out === 1'b1) n_trig_out++;
       if (irq === 1'b1) n_irq++;
-      // write response
-      if (wstate == W_WAIT_B) begin
+      // write response (with the test's own write channel, judged by the test)
+      if (!man_bus && wstate == W_WAIT_B) begin
         if (s_axil_bvalid !== 1'b1) fail($sformatf("no BVALID after the write of %h", wop.addr));
         else if (s_axil_bresp !== (exp_bresp_err ? 2'b10 : 2'b00))
           fail($sformatf(
@@ -1850,7 +1976,7 @@ module tb_watch;
                s_axil_bresp,
                exp_bresp_err ? "SLVERR" : "OKAY"
                ));
-      end else if (s_axil_bvalid !== 1'b0) fail("BVALID without a write");
+      end else if (!man_bus && s_axil_bvalid !== 1'b0) fail("BVALID without a write");
       // read response
       if (r_waiting) begin
         if (s_axil_rvalid !== 1'b1) fail($sformatf("no RVALID after the read of %h", rop.addr));
@@ -1868,18 +1994,19 @@ module tb_watch;
         end
       end else if (s_axil_rvalid !== 1'b0) fail("RVALID without a read");
       // ready rules of the slave
-      if (!in_reset) begin
+      if (!in_reset && !man_bus) begin
         if (s_axil_awready !== !(wstate == W_ACTIVE ? aw_done : wstate != W_IDLE && wstate != W_WAIT_B))
           fail($sformatf("AWREADY %b", s_axil_awready));
         if (s_axil_wready !== !(wstate == W_ACTIVE ? w_done : wstate != W_IDLE && wstate != W_WAIT_B))
           fail($sformatf("WREADY %b", s_axil_wready));
-        if (s_axil_arready !== !r_waiting) fail($sformatf("ARREADY %b", s_axil_arready));
       end
+      if (!in_reset && s_axil_arready !== !r_waiting) fail($sformatf("ARREADY %b", s_axil_arready));
     end
 
     // ---- ready of this cycle; a response taken ends its transaction
     s_axil_bready = chance(ready_rate) ? 1'b1 : 1'b0;
     s_axil_rready = chance(ready_rate) ? 1'b1 : 1'b0;
+    if (man_bus) s_axil_bready = man_bready;
     if (wstate == W_WAIT_B && s_axil_bvalid === 1'b1 && s_axil_bready) begin
       wstate = W_IDLE;
       writes_done++;
@@ -1944,6 +2071,29 @@ module tb_watch;
     s_axil_wstrb   = 4'(rnd());
     s_axil_awprot  = 3'(rnd());
     s_axil_arprot  = 3'(rnd());
+    if (man_bus) begin
+      s_axil_awvalid = man_awvalid;
+      s_axil_wvalid  = man_wvalid;
+      if (man_awvalid) s_axil_awaddr = man_awaddr;
+      if (man_wvalid) begin
+        s_axil_wdata = man_wdata;
+        s_axil_wstrb = man_wstrb;
+      end
+      if (man_perform && !do_reset) begin
+        // the reference performs the write where the specification places it; the document's
+        // answer for it is OKAY
+        man_perform    = 1'b0;
+        wr_en          = 1;
+        wr_addr        = man_wr_addr;
+        wr_data        = man_wr_data;
+        wr_strb        = man_wr_strb;
+        wop.addr       = man_wr_addr;
+        wop.data       = man_wr_data;
+        wop.strb       = man_wr_strb;
+        wop.expect_err = 0;
+        n_writes++;
+      end
+    end
     if (wstate == W_PERFORM) begin
       wr_en   = 1;
       wr_addr = wop.addr;

@@ -199,3 +199,10 @@ $(RESULTS)/watch/strobes_$(1).result: $(WATCH_STROBES_BUILD)/$(1)/build.status
 endef
 $(eval $(call watch_strobes_test,x64_n2,81))
 $(eval $(call watch_strobes_test,x32_n3,82))
+
+# ---- two writes outstanding (tb_watch.sv, dir_two_writes): the second write's AW and W taken
+# while the first write's response waits for BREADY, AW and W together and W before AW, each
+# performed once that response is taken; the ready and valid timing of every cycle
+$(eval $(call watch_test,x32_n4,two_writes,,+test=two_writes +seed=83))
+$(eval $(call watch_test,x64_n8,two_writes,,+test=two_writes +seed=84))
+watch: $(RESULTS)/watch/x32_n4_two_writes.result $(RESULTS)/watch/x64_n8_two_writes.result
