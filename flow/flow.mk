@@ -6,11 +6,12 @@
 # flow's WORK_HOME), never in the tree. synth-<config> and pnr-<config> run one
 # configuration; FLOW_CONFIGS="..." names the ones that synth and pnr run and report (the
 # laid-out ones by default); synth-report and pnr-report only read the reports of FLOW_CONFIGS.
-# Each step starts from an empty flow folder (a synth after a pnr in one BUILD replaces that
-# layout) and first writes <config>/source.txt: the commits of FLOW_TREE (RTL) and of this
+# Each step starts from an empty flow folder and first writes <config>/source.txt: the commits of FLOW_TREE (RTL) and of this
 # folder (flow/), hashes of every RTL, constraint and settings file it reads, and the
 # configuration's variables as the flow saw them; it fails if a hashed file changed before
 # it ended. The reports print the record against FLOW_TREE's RTL and this folder's flow/.
+# A synth step stops, keeping the folder, where a pnr passed (make gate synthesizes unless
+# GATE_SYNTH=0); a make that lays out synthesizes nothing else, since both share the folder.
 
 FLOW_HOME    ?= /opt/orfs/flow
 # The monitor (apron_trace) at its default and largest parameters, the trace funnel
@@ -52,6 +53,12 @@ flow_source = rm -rf $(addprefix $(FLOW_WORK)/$(1)/,results logs reports objects
   && $(PYTHON) flow/report.py source $(FLOW_WORK) $(abspath $(FLOW_TREE)) $(1)
 flow_recheck = $(PYTHON) flow/report.py recheck $(FLOW_WORK) $(abspath $(FLOW_TREE)) $(1)
 
+ifneq ($(filter pnr pnr-%,$(MAKECMDGOALS)),)
+  ifneq ($(filter synth synth-%,$(MAKECMDGOALS))$(if $(filter 0,$(GATE_SYNTH)),,$(filter gate gate-%,$(MAKECMDGOALS))),)
+    $(error make pnr and a synthesis (synth, or gate without GATE_SYNTH=0) share each flow folder: run them apart)
+  endif
+endif
+
 .PHONY: synth pnr synth-report pnr-report $(FLOW_ALL_CONFIGS:%=synth-%) $(FLOW_ALL_CONFIGS:%=pnr-%)
 
 # Each step leaves <step>.status (PASS or FAIL) and <step>.log; the report fails on a FAIL.
@@ -65,6 +72,8 @@ synth-report:
 	@$(PYTHON) flow/report.py synth $(FLOW_WORK) $(abspath $(FLOW_TREE)) $(FLOW_CONFIGS)
 
 $(FLOW_ALL_CONFIGS:%=synth-%): synth-%:
+	@if [ "$$(cat $(FLOW_WORK)/$*/pnr.status 2>/dev/null)" = PASS ]; then \
+	  echo "synth $*: $(FLOW_WORK)/$* holds a layout, kept (another BUILD, or make gate GATE_SYNTH=0)"; exit 1; fi
 	@$(call flow_source,$*)
 	@echo "synth $*: flow synthesis and pre-layout timing, log $(FLOW_WORK)/$*/synth.log"
 	@if { $(call flow_design,$*) \

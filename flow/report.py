@@ -153,7 +153,8 @@ def commit(tree, folder):
         return "none (inside the git work tree of another folder)"
     try:
         head = git("rev-parse", "HEAD")
-        dirty = git("status", "--porcelain", "--", folder)
+        dirty = subprocess.run(["git", "--no-optional-locks", "-C", tree, "status", "--porcelain", "--",
+                                folder], capture_output=True, text=True, check=True).stdout.strip()
     except (OSError, subprocess.CalledProcessError) as error:
         return f"none (git failed: {error})".replace("\n", " ")
     return head + ("+modified" if dirty else "")
@@ -369,7 +370,7 @@ def main():
         else:
             pnr(config, work, f"{work}/reports/{flow_dir}", f"{work}/logs/{flow_dir}", top)
     if others:
-        print(f"{stage}: read sources other than these for {' '.join(others)} (above)")
+        print(f"{stage}: read files or variables other than these for {' '.join(others)} (above)")
     print(f"{stage}: {'FAILED, ' + str(len(failures)) + ' problem(s)' if failures else 'all figures read, all checks met'}")
     sys.exit(1 if failures else 0)
 
