@@ -334,6 +334,11 @@ Flow control
   order. The funnel never drops a record it has taken, except those still queued when
   the funnel itself is reset; a monitor held off by tready low counts and marks its own
   drops.
+* A monitor and its input have separate resets, so AXI4-Stream's hold rule does not bind
+  the source: a monitor reset may drop ``s_axis_tvalid`` of a record held off by tready,
+  without a handshake, and change its payload. Such a record is never taken: it is not
+  written, emitted or counted as passed or discarded; its waiting cycles count as stall
+  cycles.
 * ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tlast`` and ``m_axis_tid`` are registers
   of ``apron_axis_master``, stable while tvalid is high and tready low.
 * Records pass with their payload untouched; SOURCE records are added, and a malformed
@@ -619,8 +624,8 @@ Tests are written from this document by someone other than the designer.
   ``s_axis`` the funnel's side only: ``s_axis_tready`` 0 in reset, else from the enable
   bit and the level alone, high until a take or a re-enable, and the FIFO written exactly
   with the records taken while enabled. The source's hold rule is not checked: a monitor
-  reset apart from its input withdraws a record held off by tready, which is never written
-  nor emitted. Every record out is one taken on its input, once and in order; ``q_pop``
+  reset apart from the funnel withdraws a record held off by tready, which is never
+  written nor emitted. Every record out is one taken on its input, once and in order; ``q_pop``
   only with ``q_valid``, at most one ``q_pop`` a cycle, FIFO level never above IN_DEPTH,
   ``out_valid`` only with a queued input or an open run, tid constant within a run, the
   idle close exactly at *idle_reached*, ``ts_value`` + 1 each cycle out of reset.

@@ -1,5 +1,5 @@
 // Bound checker for apron_funnel_input: the funnel's side of s_axis (tready 0 in reset, the tready
-// rule, the FIFO written only with records taken), FIFO order and capacity against a shadow
+// rule, the FIFO written exactly with the records taken), FIFO order and capacity against a shadow
 // queue, q_final, the enable gate, the check with the MALFORMED rewrite of the stored type, and
 // the counters. The source's side is not checked: a monitor reset withdraws a stalled record.
 module apron_funnel_input_sva #(

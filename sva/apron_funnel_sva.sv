@@ -1,7 +1,7 @@
 // Bound checker for apron_funnel at its ports and enable bits: the funnel's side of every s_axis
-// input (tready 0 in reset, kept high until a take), AXI4-Stream rules on m_axis (tid included),
-// the shared time stepping by one, the run structure of the merged stream, and every record out
-// being one taken on its input, once and in order.
+// input (tready 0 in reset, kept high until a take or a re-enable), AXI4-Stream rules on m_axis
+// (tid included), the shared time stepping by one, the run structure of the merged stream, and
+// every record out being one taken on its input, once and in order.
 module apron_funnel_sva #(
     parameter integer NUM_SOURCES = 4,
     parameter integer TDATA_WIDTH = 128,
