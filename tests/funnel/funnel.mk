@@ -149,7 +149,8 @@ $(eval $(call funnel_sys_test,three_cores_funnel_reset,$(FUNNEL_SYS_ELFS),+seed=
 
 # ---- a monitor reset alone while its record waits for tready: the record is withdrawn without
 # a handshake, the monitor starts again with START; on two inputs while the others have records
-# queued, m_axis_tready low until the drain (tb_funnel.sv, directed_monitor_reset)
+# queued, m_axis_tready low until the drain; then withdrawals in the cycle tready rises after a
+# pop and in the cycle a disable raises it (tb_funnel.sv, directed_monitor_reset)
 $(eval $(call funnel_test,n4_w128,monitor_reset,+test=monitor_reset +seed=98))
 $(eval $(call funnel_test,n8_w128,monitor_reset,+test=monitor_reset +seed=99))
 

@@ -224,6 +224,14 @@ module tb_funnel #(
   bit src_keep_data[N];
   record_t withdrawn_data[$];
   int withdrawn_tid[$];
+  // The AXI4-Stream source rule on the bench's own sources: a record offered and not taken is
+  // offered again in the next cycle with the same payload and tlast; the one exception is a
+  // monitor reset (mon_in_reset: the cycle is one of its monitor's reset cycles), which drives
+  // tvalid low and so withdraws the record.
+  bit mon_in_reset[N];
+  bit src_waiting[N];  // offered and not taken in the previous cycle
+  bit [W-1:0] src_held_tdata[N];
+  bit src_held_tlast[N];
 
   function automatic record_t tag_record(int i, int num, bit [3:0] rtype);
     record_t r = random_payload();
@@ -526,9 +534,27 @@ module tb_funnel #(
   longint held_in_reset;  // input cycles with a record offered while rst_n is low
 
   // ------------------------------------------------------------------ one cycle
+  task automatic check_source_rule(int i);
+    if (mon_in_reset[i] && s_axis_tvalid[i] !== 1'b0)
+      fail($sformatf("bench source %0d: tvalid high in a reset cycle of its monitor", i));
+    if (src_waiting[i] && !mon_in_reset[i] &&
+        (s_axis_tvalid[i] !== 1'b1 || s_axis_tdata[i*W+:W] !== src_held_tdata[i] ||
+         s_axis_tlast[i] !== src_held_tlast[i]))
+      fail($sformatf(
+           "bench source %0d: a record not taken was not held (tvalid %b, tdata %h, tlast %b; held %h, %b)",
+           i,
+           s_axis_tvalid[i],
+           s_axis_tdata[i*W+:W],
+           s_axis_tlast[i],
+           src_held_tdata[i],
+           src_held_tlast[i]
+           ));
+  endtask
+
   task automatic drive_inputs();
     rst_n = stim_rst_n;
     for (int i = 0; i < N; i++) begin
+      mon_in_reset[i] = mon_reset_left[i] > 0;
       if (scripted) scripted_source(i);
       else if (!src_presenting[i] && !src_stop && chance(busy_pm[i])) begin
         next_record(i);
@@ -545,6 +571,7 @@ module tb_funnel #(
         s_axis_tdata[i*W+:W] = random_payload();
         s_axis_tlast[i] = chance(500);
       end
+      check_source_rule(i);
     end
     case (tready_mode)
       0: m_axis_tready = 1;
@@ -695,7 +722,12 @@ module tb_funnel #(
   endfunction
 
   task automatic sources_after_cycle();
-    for (int i = 0; i < N; i++) if (s_axis_tvalid[i] && s_axis_tready[i]) src_presenting[i] = 0;
+    for (int i = 0; i < N; i++) begin
+      if (s_axis_tvalid[i] && s_axis_tready[i]) src_presenting[i] = 0;
+      src_waiting[i] = s_axis_tvalid[i] && s_axis_tready[i] !== 1'b1;
+      src_held_tdata[i] = s_axis_tdata[i*W+:W];
+      src_held_tlast[i] = s_axis_tlast[i];
+    end
   endtask
 
   // The cycle loop: inputs change just after the edge, outputs are compared before the next.
@@ -1642,19 +1674,52 @@ module tb_funnel #(
     expect_beats("first record after the reset", "S0 0.3");
   endtask
 
+  // m_axis_tready high in cycle c alone (scripted sink): the beat in the output slice leaves and
+  // the arbiter emits one beat, popping its input if it is a record.
+  task automatic sink_pulse(longint c);
+    if (cycle > c) fail($sformatf("m_axis_tready pulse for cycle %0d is late", c));
+    until_cycle(c);
+    sink_ready = 1;
+    until_cycle(c + 1);
+    sink_ready = 0;
+  endtask
+
+  // Nothing of a withdrawn record left the funnel: neither its tag nor its payload on any beat
+  // from first_beat on; count records were withdrawn in all.
+  task automatic expect_withdrawn_absent(string what, int first_beat, int count);
+    for (int k = first_beat; k < sink_log.size(); k++)
+      foreach (withdrawn_data[j])
+        if (sink_log[k].data[63:32] == withdrawn_data[j][63:32] ||
+        sink_log[k].data[W-1:0] == withdrawn_data[j][W-1:0])
+          fail($sformatf(
+               "%s: withdrawn record %0d.%0d on m_axis at cycle %0d",
+               what,
+               withdrawn_tid[j],
+               int'(withdrawn_data[j][63:32]) % 1000,
+               sink_log[k].at
+               ));
+    if (withdrawn_data.size() != count)
+      fail($sformatf("%s: %0d records withdrawn, %0d expected", what, withdrawn_data.size(), count
+           ));
+  endtask
+
   // A monitor reset alone while its record waits for tready: the record is withdrawn (tvalid
   // falls without a handshake) and never taken; the monitor starts again with START, which
   // the check accepts inside the funnel's session. With m_axis_tready low from the reset on,
   // inputs 0 and 2 fill their FIFOs and then withdraw three records each (a RETIRE, then two
   // STARTs; monitor resets of 1, 2 and 3 cycles, the payload kept or not) while inputs 1 and 3
-  // have records queued and input 1 one more waiting; then the output drains. Times below are
-  // funnel times (cycle 0 the first with rst_n high), d is IN_DEPTH.
+  // have records queued and input 1 one more waiting; then the output drains. Then three
+  // withdrawals in the very cycle the input's tready rises, each in the first cycle of its
+  // monitor's reset: twice on input 0 after a pop made room in its FIFO, once on input 2 after
+  // a CTRL write disabled it while its record waited. Times of the first part are funnel times
+  // (cycle 0 the first with rst_n high), of the second bench cycles; d is IN_DEPTH.
   task automatic directed_monitor_reset();
     longint d = IN_DEPTH;
-    longint t0, p, q;
+    longint t0, p, q, c, c2, w, r;
     int first_beat;
     string exp;
     bit [31:0] data;
+    bit [7:0] mask = model.source_mask();
     bus_settle();
     sink_ready = 0;
     do_reset(2);
@@ -1732,21 +1797,7 @@ module tb_funnel #(
     exp = {exp, " 2.14 2.15L S3 3.1 3.2 C3"};
     expect_beats("monitor reset: drain", exp);
     expect_quiet("monitor reset: drain", 10);
-    // nothing of a withdrawn record left the funnel: neither its tag nor its payload
-    for (int k = first_beat; k < sink_log.size(); k++)
-      foreach (withdrawn_data[j])
-        if (sink_log[k].data[63:32] == withdrawn_data[j][63:32] ||
-        sink_log[k].data[W-1:0] == withdrawn_data[j][W-1:0])
-          fail($sformatf(
-               "monitor reset: withdrawn record %0d.%0d on m_axis at cycle %0d",
-               withdrawn_tid[j],
-               int'(withdrawn_data[j][63:32]) % 1000,
-               sink_log[k].at
-               ));
-    if (withdrawn_data.size() != 6)
-      fail($sformatf("monitor reset: %0d records withdrawn, 6 expected", withdrawn_data.size()));
-    $display("tb_funnel: %0d records withdrawn by a monitor reset, none on m_axis",
-             withdrawn_data.size());
+    expect_withdrawn_absent("monitor reset", first_beat, 6);
     // counters after the drain (q - t0 is the drain's first cycle)
     read_expect(RegStatus, 32'h3 | (32'hF << 8), "STATUS after the drain: sessions still open");
     for (int i = 0; i < 4; i++) begin
@@ -1761,6 +1812,97 @@ module tb_funnel #(
     read_expect(counter_addr(3, 2), 0, "STALLED_3 after the drain");
     read_expect(RegErrSticky, 0, "ERR_STICKY after the drain");
     read_expect(RegIrqStatus, 0, "IRQ_STATUS after the drain");
+    // ---- withdrawals as tready rises. No run open (the last was on 3), every FIFO empty,
+    // sessions open on 0 .. 3. Counters cleared and m_axis_tready held low from p on: inputs 0
+    // and 2 each take d records (tags 21 ..) in p .. p + d - 1, the run on 0 opens in p + 1 and
+    // its SOURCE record fills the output slice, 0.30 and 2.30 wait from p + d (tready low).
+    bus_settle();
+    sink_ready = 0;
+    write_resp(RegCtrl, 32'h100 | 32'(mask), 4'h3);
+    sink_mark = sink_log.size();
+    p = cycle + 2;
+    for (int k = 1; k <= int'(d); k++) begin
+      offer(0, 20 + k, 4'd2, 0, p);
+      offer(2, 20 + k, 4'd2, 0, p);
+    end
+    offer(0, 30, 4'd2, 0, p);
+    offer(0, 31, RecStart, 0, p);
+    offer(0, 32, 4'd2, 1, p);
+    offer(0, 33, RecStart, 0, p);
+    offer(0, 34, 4'd2, 1, p);
+    offer(2, 30, 4'd2, 0, p);
+    offer(2, 31, RecStart, 0, p);
+    // c: one beat out, 0.21 emitted and popped (input 2 queued but 0.21 neither last nor final):
+    // input 0's tready rises in c + 1, the first cycle of its monitor's reset (1 cycle, payload
+    // kept): 0.30, waiting c - p - d + 1 = 4 cycles, is withdrawn with room in the FIFO; the
+    // START 0.31 after the reset is taken in c + 2 and fills the FIFO again; 0.32 (tlast) waits
+    // from c + 3
+    c = p + d + 3;
+    sink_pulse(c);
+    monitor_reset_at(0, c + 1, 1, 1);
+    // c2: the same with 0.22 popped and 0.32 withdrawn after 4 cycles (reset 2 cycles, new
+    // payload); the START 0.33 taken in c2 + 3, 0.34 (tlast) waits from c2 + 4
+    c2 = c + 6;
+    sink_pulse(c2);
+    monitor_reset_at(0, c2 + 1, 2, 0);
+    // w: a CTRL write disables input 2 while 2.30 waits (stalled p + d .. w); its tready rises
+    // in w + 1, the first cycle of its monitor's reset (2 cycles, payload kept): 2.30 is neither
+    // taken nor counted, the START 2.31 after the reset is taken in w + 3 and discarded
+    w = c2 + 8;
+    write_at(w, RegCtrl, 32'(mask & 8'hFB), 4'h1);
+    monitor_reset_at(2, w + 1, 2, 1);
+    until_cycle(w + 6);
+    if (!src_presenting[0] || src_data[0][63:32] != 34 || src_presenting[2] || scr_q[2].size() != 0)
+      fail("monitor reset as tready rises: 0.34 not waiting or 2.31 not taken");
+    // input 2 disabled: its session cleared, its records still queued; the run on 0 open
+    read_expect(RegStatus, 32'h8 | (32'hB << 8) | (32'h5 << 16),
+                "STATUS: run open on 0, input 2 disabled, inputs 0 and 2 queued");
+    for (int i = 0; i < N; i++) begin
+      read_expect(counter_addr(i, 0), (i == 0) ? 32'(d + 2) : (i == 2) ? 32'(d) : 0,
+                  "PASSED before the second drain: no withdrawn record taken");
+      read_expect(counter_addr(i, 1), (i == 2) ? 1 : 0,
+                  "DISCARDED before the second drain: 2.31 alone");
+      read_expect(counter_addr(i, 3), 0, "MALFORMED before the second drain");
+    end
+    read_expect(counter_addr(2, 2), 32'(w - p - d + 1), "STALLED_2: 2.30 until the disable");
+    r = cycle + 2;
+    read_at(r, counter_addr(0, 2), data);
+    expect_value(data, 32'(8 + r - c2 - 4), "STALLED_0: 0.30, 0.32 and 0.34 waiting");
+    // the drain from q: 0.34 taken in q + 1 (0.23 popped in q); the run on 0 goes on while its
+    // FIFO holds more than one record and ends at 0.34 (tlast, final, input 2 queued); the run
+    // on 2 ends at its last queued record (final, disabled) with tlast
+    bus_settle();
+    q = cycle + 2;
+    until_cycle(q);
+    sink_ready = 1;
+    exp = "S0";
+    for (int k = 1; k <= int'(d); k++) exp = {exp, $sformatf(" 0.%0d", 20 + k)};
+    exp = {exp, " 0.31 0.33 0.34L S2"};
+    for (int k = 1; k <= int'(d); k++)
+      exp = {exp, $sformatf(" 2.%0d%s", 20 + k, (k == int'(d)) ? "L" : "")};
+    expect_beats("monitor reset as tready rises: drain", exp);
+    expect_quiet("monitor reset as tready rises: drain", 10);
+    // input 2 enabled again: its monitor's START is the first record of a new session; the run
+    // closes RUN_IDLE cycles after it
+    write_resp(RegCtrl, 32'(mask), 4'h1);
+    offer(2, 32, RecStart, 0, cycle);
+    expect_beats("re-enabled input after its monitor reset", "S2 2.32 C2");
+    expect_quiet("re-enabled input after its monitor reset", 10);
+    expect_withdrawn_absent("monitor reset as tready rises", first_beat, 9);
+    $display("tb_funnel: %0d records withdrawn by a monitor reset, none on m_axis",
+             withdrawn_data.size());
+    read_expect(RegStatus, 32'h2 | (32'hF << 8), "STATUS after the second drain");
+    for (int i = 0; i < N; i++) begin
+      read_expect(counter_addr(i, 0), (i == 0) ? 32'(d + 3) : (i == 2) ? 32'(d + 1) : 0,
+                  "PASSED after the second drain");
+      read_expect(counter_addr(i, 1), (i == 2) ? 1 : 0, "DISCARDED after the second drain");
+      read_expect(counter_addr(i, 2),
+                  (i == 0) ? 32'(q - c2 + 5) : (i == 2) ? 32'(w - p - d + 1) : 0,
+                  "STALLED after the second drain");
+      read_expect(counter_addr(i, 3), 0, "MALFORMED after the second drain");
+    end
+    read_expect(RegErrSticky, 0, "ERR_STICKY after the second drain");
+    read_expect(RegIrqStatus, 0, "IRQ_STATUS after the second drain");
   endtask
 
   // run_count saturation: a run of exactly HOLD = 65535 records, then a run of more than
