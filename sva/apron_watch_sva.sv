@@ -1,6 +1,8 @@
 // Bound checker of apron_watch at its ports: the AXI4-Lite handshakes of its bus on both sides
-// (valid held until ready with a stable payload, one response per request and none without
-// one, responses cleared by reset) and the trigger outputs' relation to each other.
+// (valid held until ready with a stable payload), the slave's ready and response timing (block
+// specification, "Register map", Protocol): one response per write and per read and none
+// without one, a holding register freed only with its write's response, responses cleared by
+// reset; and the trigger outputs' relation to each other.
 module apron_watch_sva #(
     parameter integer XLEN         = 32,
     parameter integer NUM_CMP      = 4,
@@ -131,6 +133,78 @@ module apron_watch_sva #(
         s_axil_bvalid
     );
 
+  // Holding registers, in counts: a write is performed, and its address and data word leave
+  // their holding registers, in the cycle before its response rises (BVALID), so the writes
+  // performed are the responses taken plus the one waiting. An address or a data word taken
+  // and not yet performed is held; AWREADY and WREADY are high exactly while none is held. A
+  // slave that performs a second write while a response waits frees the holding registers
+  // with no response of its own, and its ready rises with one write still unanswered.
+  wire [31:0] writes_performed = b_count + 32'(s_axil_bvalid);
+  wire [31:0] addrs_held = aw_count - writes_performed;
+  wire [31:0] words_held = w_count - writes_performed;
+  wire        pair_held = addrs_held != 0 && words_held != 0;
+
+  a_addrs_held_range :
+  assert property (@(posedge clk) disable iff (!rst_n) addrs_held <= 1)
+  else
+    $error(
+        "watch bus: %0d addresses taken, %0d writes performed (responses taken and waiting)",
+        aw_count,
+        writes_performed
+    );
+
+  a_words_held_range :
+  assert property (@(posedge clk) disable iff (!rst_n) words_held <= 1)
+  else
+    $error(
+        "watch bus: %0d data words taken, %0d writes performed (responses taken and waiting)",
+        w_count,
+        writes_performed
+    );
+
+  a_awready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready == (addrs_held == 0))
+  else $error("watch bus: AWREADY %0b with %0d addresses held", s_axil_awready, addrs_held);
+
+  a_wready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_wready == (words_held == 0))
+  else $error("watch bus: WREADY %0b with %0d data words held", s_axil_wready, words_held);
+
+  // BVALID's next state: a held pair with no response waiting is performed and answered in
+  // the next cycle; no write is performed while a response waits, so BVALID falls after the B
+  // handshake and rises only after a held pair met a free response.
+  a_write_answered_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_held && !s_axil_bvalid |=> s_axil_bvalid)
+  else $error("watch bus: no BVALID after a cycle with address and data held and no response");
+
+  a_bvalid_only_after_held_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s_axil_bvalid && !pair_held |=> !s_axil_bvalid)
+  else $error("watch bus: BVALID rose with no address and data held the cycle before");
+
+  a_bvalid_falls_after_b_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) b_taken |=> !s_axil_bvalid)
+  else $error("watch bus: BVALID still high after its B handshake (a write performed with it)");
+
+  // Reads: ARREADY is high exactly while no read response waits; the read is performed in the
+  // AR handshake cycle and answered in the next one, and RVALID falls after the R handshake.
+  a_arready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arready == !s_axil_rvalid)
+  else $error("watch bus: ARREADY %0b with RVALID %0b", s_axil_arready, s_axil_rvalid);
+
+  a_read_answered_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_taken |=> s_axil_rvalid)
+  else $error("watch bus: no RVALID in the cycle after an AR handshake");
+
+  a_rvalid_only_after_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s_axil_rvalid && !ar_taken |=> !s_axil_rvalid)
+  else $error("watch bus: RVALID rose with no AR handshake the cycle before");
+
+  a_rvalid_falls_after_r_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) r_taken |=> !s_axil_rvalid)
+  else $error("watch bus: RVALID still high after its R handshake");
+
   a_bresp_code :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_bvalid |-> s_axil_bresp == 2'b00 || s_axil_bresp == 2'b10)
@@ -163,6 +237,15 @@ module apron_watch_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) trig_out);
   c_slverr :
   cover property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && s_axil_bresp == 2'b10);
+  // The holding-register corners the rules above must allow.
+  c_pair_held_while_b_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_held && s_axil_bvalid);
+  c_aw_with_b :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_taken && b_taken);
+  c_w_held_before_aw :
+  cover property (@(posedge clk) disable iff (!rst_n) words_held != 0 && addrs_held == 0);
+  c_ar_with_r :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axil_arvalid && r_taken);
 
 endmodule
 

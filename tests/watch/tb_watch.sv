@@ -638,6 +638,19 @@ module tb_watch;
   // the write channel's outputs as the cycle's body saw them
   logic man_obs_awready, man_obs_wready, man_obs_bvalid;
   logic [1:0] man_obs_bresp;
+  // The read channel driven by the test itself (man_rd): the bench's read model and its ready
+  // and response rules are off, and the test tells the reference in which cycle the
+  // specification performs each read (man_rperform, taken once), with the document's answer.
+  bit man_rd;
+  bit man_arvalid, man_rready;
+  bit [11:0] man_araddr;
+  bit man_rperform;
+  bit [11:0] man_rd_addr;
+  int man_rd_expect_err;
+  // the read channel's outputs as the cycle's body saw them
+  logic man_obs_arready, man_obs_rvalid;
+  logic [31:0] man_obs_rdata;
+  logic [ 1:0] man_obs_rresp;
 
   localparam longint XMask = (XLEN == 64) ? -64'sd1 : 64'h0000_0000_FFFF_FFFF;
   // program counters above 2^32 at XLEN 64, so that the high halves take part
@@ -1788,6 +1801,129 @@ module tb_watch;
     end
   endtask
 
+  // ---- a request taken in the cycle its predecessor's response is taken, with the test's own
+  // write and read channels; cycles count from the first after a reset. Writes: a B waiting with
+  // nothing held leaves AWREADY and WREADY high, so the next write's AW and W are taken in the
+  // B handshake cycle; that response is gone at the end of it, so the new write is performed in
+  // the next cycle and answered in the one after. Reads: ARREADY is high while no read response
+  // waits, so a second read offered while the first response waits is taken in the cycle after
+  // the R handshake (performed there), and its RVALID rises at the end of that cycle.
+
+  // the reference performs this read in the next cycle, with the document's answer
+  task automatic rr_perform(bit [11:0] addr, int expect_err);
+    man_rperform = 1'b1;
+    man_rd_addr = addr;
+    man_rd_expect_err = expect_err;
+  endtask
+
+  // One cycle of the master's read channel: AR and RREADY of the cycle; then the cycle's ARREADY
+  // and RVALID as the protocol gives them, and with RVALID the document's RDATA and RRESP, also
+  // compared with the reference's answer for the read performed last.
+  task automatic rr_cycle(string step, bit arvalid, bit [11:0] araddr, bit rready, bit exp_arready,
+                          bit exp_rvalid, bit [31:0] exp_data = 0, bit [1:0] exp_resp = 2'b00);
+    man_arvalid = arvalid;
+    man_araddr  = araddr;
+    man_rready  = rready;
+    tick();
+    $display(
+        "reads, cycle %0d after reset: ARVALID %b RREADY %b; ARREADY %b RVALID %b RDATA %h RRESP %b (%s)",
+        cyc - 1 - reset_end_cyc, arvalid, rready, man_obs_arready, man_obs_rvalid, man_obs_rdata,
+        man_obs_rresp, step);
+    n_dir_checks++;
+    if (man_obs_arready !== exp_arready || man_obs_rvalid !== exp_rvalid ||
+        (exp_rvalid && (man_obs_rdata !== exp_data || man_obs_rresp !== exp_resp)))
+      dir_fail($sformatf(
+               "reads, %s (cycle %0d after reset): ARREADY %b RVALID %b RDATA %h RRESP %b, expected %b %b%s",
+               step,
+               cyc - 1 - reset_end_cyc,
+               man_obs_arready,
+               man_obs_rvalid,
+               man_obs_rdata,
+               man_obs_rresp,
+               exp_arready,
+               exp_rvalid,
+               exp_rvalid ? $sformatf(
+                   " %h %b", exp_data, exp_resp
+               ) : ""
+               ));
+    if (exp_rvalid && ((exp_data & exp_rcare) !== (exp_rdata & exp_rcare) ||
+                       exp_resp !== (exp_rresp_err ? 2'b10 : 2'b00)))
+      dir_fail($sformatf(
+               "reads, %s: the document's RDATA %h RRESP %b, the reference's %h (care %h) %s",
+               step,
+               exp_data,
+               exp_resp,
+               exp_rdata,
+               exp_rcare,
+               exp_rresp_err ? "SLVERR" : "OKAY"
+               ));
+  endtask
+
+  task automatic dir_with_responses(bit [31:0] d_a, bit [31:0] d_b, bit [31:0] d_w);
+    bit [11:0] a_lo = cmp_addr(0, 4), b_lo = cmp_addr(0, 12), win = slot_addr(0, 4);
+    bit [11:0] gap = 12'h00C;  // between PARAM and CTRL: unmapped
+    // SLOT_WINDOW holds W in [15:0]; the bits above read 0
+    bit [31:0] d_win = d_w & 32'h0000_FFFF;
+    while (!bus_idle() || wq.size() != 0 || rq.size() != 0 || in_reset) tick();
+    man_bus = 1'b1;
+    man_awvalid = 1'b0;
+    man_wvalid = 1'b0;
+    man_bready = 1'b0;
+    man_perform = 1'b0;
+    in_reset = 1'b1;
+    reset_left = 3;
+    ticks(3);
+    if (in_reset) dir_fail("writes with a response: the reset did not end");
+    tw_cycle("write with B, first write taken", 1, a_lo, 1, d_a, 0, 1, 1, 0);
+    n_dir_checks++;
+    if (reset_end_cyc != cyc - 1)
+      dir_fail("writes with a response: the first write not in the first cycle");
+    tw_perform(a_lo, d_a);
+    tw_cycle("write with B, first write performed", 0, 0, 0, 0, 0, 0, 0, 0);
+    // the holds free, the first response waiting: the second write's AW and W taken in the
+    // cycle BREADY takes that response
+    tw_cycle("write with B, second AW and W taken with the first B", 1, b_lo, 1, d_b, 1, 1, 1, 1);
+    // both held and the response taken: the second write performed, BVALID low
+    tw_perform(b_lo, d_b);
+    tw_cycle("write with B, second write performed", 0, 0, 0, 0, 1, 0, 0, 0);
+    // the third write's AW alone taken with the second B, its W in the next cycle
+    tw_cycle("write with B, third AW taken with the second B", 1, win, 0, 0, 1, 1, 1, 1);
+    tw_cycle("write with B, third W taken", 0, 0, 1, d_w, 1, 0, 1, 0);
+    tw_perform(win, d_w);
+    tw_cycle("write with B, third write performed", 0, 0, 0, 0, 1, 0, 0, 0);
+    tw_cycle("write with B, third response taken", 0, 0, 0, 0, 1, 1, 1, 1);
+    tw_cycle("write with B, idle", 0, 0, 0, 0, 1, 1, 1, 0);
+    man_bus = 1'b0;
+    // comparator 0 and slot 0 are disabled after reset: all three writes are OKAY
+    rd_expect(a_lo, d_a, "write with B: CMP_A_LO of comparator 0, the first write");
+    rd_expect(b_lo, d_b, "write with B: CMP_B_LO of comparator 0, the second write");
+    rd_expect(win, d_win, "write with B: SLOT_WINDOW of slot 0, the third write");
+    // reads, each next one offered while the one before waits for RREADY
+    while (!bus_idle() || wq.size() != 0 || rq.size() != 0) tick();
+    man_rd = 1'b1;
+    man_arvalid = 1'b0;
+    man_rready = 1'b0;
+    man_rperform = 1'b0;
+    rr_perform(a_lo, 0);
+    rr_cycle("first read taken", 1, a_lo, 0, 1, 0);
+    rr_cycle("second read offered, first response held", 1, b_lo, 0, 0, 1, d_a);
+    rr_cycle("second read offered, first response taken", 1, b_lo, 1, 0, 1, d_a);
+    rr_perform(b_lo, 0);
+    rr_cycle("second read taken", 1, b_lo, 1, 1, 0);
+    // RREADY high throughout: a read every other cycle
+    rr_cycle("third read offered, second response taken", 1, win, 1, 0, 1, d_b);
+    rr_perform(win, 0);
+    rr_cycle("third read taken", 1, win, 1, 1, 0);
+    rr_cycle("fourth read offered, third response taken", 1, gap, 1, 0, 1, d_win);
+    rr_perform(gap, 1);
+    rr_cycle("fourth read taken", 1, gap, 1, 1, 0);
+    // an unmapped address: SLVERR, read data zero, held until RREADY
+    rr_cycle("fourth response held", 0, 0, 0, 0, 1, 0, 2'b10);
+    rr_cycle("fourth response taken", 0, 0, 1, 0, 1, 0, 2'b10);
+    rr_cycle("idle", 0, 0, 0, 1, 0);
+    man_rd = 1'b0;
+  endtask
+
   // random: a write and a read performed in the same cycle
   task automatic gen_pair();
     int i = int'(below(NUM_CMP));
@@ -1879,6 +2015,7 @@ module tb_watch;
       else if (test_name == "two_writes") begin
         dir_two_writes(0, 32'h1111_1111, 32'h2222_2222);
         dir_two_writes(1, 32'h3333_3333, 32'h4444_4444);
+        dir_with_responses(32'h5555_5555, 32'h6666_6666, 32'h7777_1234);
       end else begin
         dir_ranges();
         dir_sources();
@@ -1956,6 +2093,12 @@ module tb_watch;
       man_obs_bvalid  = s_axil_bvalid;
       man_obs_bresp   = s_axil_bresp;
     end
+    if (man_rd) begin
+      man_obs_arready = s_axil_arready;
+      man_obs_rvalid  = s_axil_rvalid;
+      man_obs_rdata   = s_axil_rdata;
+      man_obs_rresp   = s_axil_rresp;
+    end
     if (stepped) begin
       if (trig_pulse !== NUM_CMP'(wdpi_trig_pulse()))
         fail($sformatf("trig_pulse %b, expected %b", trig_pulse, NUM_CMP'(wdpi_trig_pulse())));
@@ -1992,7 +2135,7 @@ module tb_watch;
             fail($sformatf("read %h: data %h, expected %h", rop.addr, s_axil_rdata, exp_rdata));
           read_log[read_cycle] = s_axil_rdata;
         end
-      end else if (s_axil_rvalid !== 1'b0) fail("RVALID without a read");
+      end else if (!man_rd && s_axil_rvalid !== 1'b0) fail("RVALID without a read");
       // ready rules of the slave
       if (!in_reset && !man_bus) begin
         if (s_axil_awready !== !(wstate == W_ACTIVE ? aw_done : wstate != W_IDLE && wstate != W_WAIT_B))
@@ -2000,13 +2143,15 @@ module tb_watch;
         if (s_axil_wready !== !(wstate == W_ACTIVE ? w_done : wstate != W_IDLE && wstate != W_WAIT_B))
           fail($sformatf("WREADY %b", s_axil_wready));
       end
-      if (!in_reset && s_axil_arready !== !r_waiting) fail($sformatf("ARREADY %b", s_axil_arready));
+      if (!in_reset && !man_rd && s_axil_arready !== !r_waiting)
+        fail($sformatf("ARREADY %b", s_axil_arready));
     end
 
     // ---- ready of this cycle; a response taken ends its transaction
     s_axil_bready = chance(ready_rate) ? 1'b1 : 1'b0;
     s_axil_rready = chance(ready_rate) ? 1'b1 : 1'b0;
     if (man_bus) s_axil_bready = man_bready;
+    if (man_rd) s_axil_rready = man_rready;
     if (wstate == W_WAIT_B && s_axil_bvalid === 1'b1 && s_axil_bready) begin
       wstate = W_IDLE;
       writes_done++;
@@ -2134,7 +2279,20 @@ module tb_watch;
     // ---- read channel: performed in the AR handshake cycle
     s_axil_arvalid = 1'b0;
     s_axil_araddr  = 12'(rnd());
-    if (!do_reset && !r_waiting && rq.size() != 0 && !s_axil_rvalid &&
+    if (man_rd) begin
+      s_axil_arvalid = man_arvalid;
+      if (man_arvalid) s_axil_araddr = man_araddr;
+      if (man_rperform && !do_reset) begin
+        // the reference performs the read where the specification places it
+        man_rperform   = 1'b0;
+        rd_en          = 1;
+        rd_addr        = man_rd_addr;
+        rop.addr       = man_rd_addr;
+        rop.expect_err = man_rd_expect_err;
+        n_reads++;
+      end
+    end
+    if (!man_rd && !do_reset && !r_waiting && rq.size() != 0 && !s_axil_rvalid &&
         (!rq[0].with_write || wr_en != 0)) begin
       if (rq[0].with_write) n_pairs++;
       read_cycle = cyc;

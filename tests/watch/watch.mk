@@ -202,7 +202,9 @@ $(eval $(call watch_strobes_test,x32_n3,82))
 
 # ---- two writes outstanding (tb_watch.sv, dir_two_writes): the second write's AW and W taken
 # while the first write's response waits for BREADY, AW and W together and W before AW, each
-# performed once that response is taken; the ready and valid timing of every cycle
+# performed once that response is taken; then requests taken with the previous response
+# (dir_with_responses: AW and W in the cycle of a B handshake, a read waiting during an R
+# handshake); the ready and valid timing of every cycle
 $(eval $(call watch_test,x32_n4,two_writes,,+test=two_writes +seed=83))
 $(eval $(call watch_test,x64_n8,two_writes,,+test=two_writes +seed=84))
 watch: $(RESULTS)/watch/x32_n4_two_writes.result $(RESULTS)/watch/x64_n8_two_writes.result
