@@ -339,7 +339,9 @@ that measured them.
   SystemVerilog reference checks every output beat, tready, `ts_value`, counter, irq and
   bus response at NUM_SOURCES 1, 3, 4 and 8 and both widths, with malformed records of
   each kind, disabled sources, idle closes (RUN_IDLE 0, 1, 256, lowered, racing a record,
-  HOLD, another input waiting, a disable), reset in operation and bus bad input; system
+  HOLD, another input waiting, a disable), reset in operation, a monitor reset alone
+  while its record waits for tready (the record withdrawn, never taken nor emitted) and
+  bus bad input; system
   tests of three monitors driven by the core model through one funnel (exact cycle
   accounting on the shared axis, back-pressure, a funnel reset while the monitors run)
   (`funnel/*`).
@@ -363,7 +365,8 @@ that measured them.
   operation); a top-level testbench whose C reference predicts every `trig_pulse`,
   `trig_out`, capture, counter, irq and bus response on the core model's programs, at
   XLEN 32 and 64 and NUM_CMP 1, 4 and 8, with random configurations, reset in operation
-  and every SLVERR case, and a directed test of a hidden completion, an underrun and the
+  and every SLVERR case, a second write taken while the first write's response waits
+  for BREADY, and a directed test of a hidden completion, an underrun and the
   paused mode each ended by pipe_empty, with RETIRE_PC and DMEM_WRITE matching again; a
   system test wiring `trig_out` into the monitor's `trig_in` that checks the freeze and
   its END record at the predicted cycle (`watch/*`); a unit test of the slots (AND pairs,
