@@ -281,10 +281,14 @@ that measured them.
 - Layout (`make pnr`, sky130hd, one 25 ns clock; constraints `flow/<top>.sdc`, every port
   with a maximum and a minimum delay; no false or multicycle path in the single-clock
   blocks; sign-off takes the worst slack over every path group at each corner): `make pnr
-  NUM_CORES=4 FLOW_CONFIGS="default largest"` on this tree's RTL, constraints and flow
-  settings, the two at once on six cores (default 1 h 12 min, largest 2 h 24 min), and
-  the funnel and watch rows from an earlier `make pnr NUM_CORES=3` whose RTL, constraints
-  and flow settings of those blocks are this tree's (1 h 51 min and 1 h 55 min); each:
+  NUM_CORES=4 FLOW_CONFIGS="default largest"` in a clean clone of commit 9026f12, the two
+  at once on eight cores (default 33 min, largest 1 h 13 min); each build's record
+  (`<config>/source.txt`) names that commit for the RTL and the settings, and `make
+  pnr-report` in this tree prints its RTL, constraint and settings hashes as the same as
+  this tree's, with no variable set from outside the configuration's files. The funnel
+  and watch rows come from an earlier `make pnr NUM_CORES=3` (1 h 51 min and 1 h 55 min),
+  made before the flow kept a record, on those blocks' RTL and constraint files as they
+  are in this tree; each:
   every net routed, 0 router DRC violations, no negative setup or hold slack at either
   corner, no slew, capacitance or fanout violation:
 
@@ -304,8 +308,9 @@ that measured them.
   inside their limits (SLEW_MARGIN, CAP_MARGIN), the default and the funnel set neither
   margin.
 
-- Gate level (`make gate-default gate-largest GATE_SYNTH=0` on this tree's layouts above,
-  4 passed; `make gate GATE_SYNTH=0` on the funnel's and watch unit's, 4 passed):
+- Gate level (`make gate-default gate-largest GATE_SYNTH=0` in this tree on the netlists
+  of the monitor's two layouts above, 4 passed; an earlier `make gate GATE_SYNTH=0` on the
+  funnel's and watch unit's, 4 passed):
   the synthesized netlist of every laid-out configuration runs one top-level test
   against its reference, in Verilator with the PDK's functional cell models, and a
   from-X reset check in Icarus with unit delays (every flop starting unknown, 300 idle
