@@ -1753,10 +1753,9 @@ module tb_watch;
     man_wr_strb = 4'hF;
   endtask
 
-  task automatic dir_two_writes(bit w_first, bit [31:0] d_first, bit [31:0] d_second);
-    int hold = 5;  // cycles with the second write held and the first response waiting
-    bit [11:0] a_lo = cmp_addr(0, 4), b_lo = cmp_addr(0, 12);
-    string order = w_first ? "W before AW" : "AW and W together";
+  // The bus idle, the test's own write channel on with nothing offered, then a reset of three cycles:
+  // the test's cycles count from the first after it.
+  task automatic man_bus_reset(string what);
     while (!bus_idle() || wq.size() != 0 || rq.size() != 0 || in_reset) tick();
     man_bus = 1'b1;
     man_awvalid = 1'b0;
@@ -1766,7 +1765,14 @@ module tb_watch;
     in_reset = 1'b1;
     reset_left = 3;
     ticks(3);
-    if (in_reset) dir_fail("two writes: the reset did not end");
+    if (in_reset) dir_fail({what, ": the reset did not end"});
+  endtask
+
+  task automatic dir_two_writes(bit w_first, bit [31:0] d_first, bit [31:0] d_second);
+    int hold = 5;  // cycles with the second write held and the first response waiting
+    bit [11:0] a_lo = cmp_addr(0, 4), b_lo = cmp_addr(0, 12);
+    string order = w_first ? "W before AW" : "AW and W together";
+    man_bus_reset("two writes");
     // first cycle after reset: nothing held, both halves of the first write taken
     tw_cycle({order, ", first write taken"}, 1, a_lo, 1, d_first, 0, 1, 1, 0);
     n_dir_checks++;
@@ -1864,16 +1870,7 @@ module tb_watch;
     bit [11:0] gap = 12'h00C;  // between PARAM and CTRL: unmapped
     // SLOT_WINDOW holds W in [15:0]; the bits above read 0
     bit [31:0] d_win = d_w & 32'h0000_FFFF;
-    while (!bus_idle() || wq.size() != 0 || rq.size() != 0 || in_reset) tick();
-    man_bus = 1'b1;
-    man_awvalid = 1'b0;
-    man_wvalid = 1'b0;
-    man_bready = 1'b0;
-    man_perform = 1'b0;
-    in_reset = 1'b1;
-    reset_left = 3;
-    ticks(3);
-    if (in_reset) dir_fail("writes with a response: the reset did not end");
+    man_bus_reset("writes with a response");
     tw_cycle("write with B, first write taken", 1, a_lo, 1, d_a, 0, 1, 1, 0);
     n_dir_checks++;
     if (reset_end_cyc != cyc - 1)
