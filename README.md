@@ -241,7 +241,7 @@ that measured them.
   arm is reached in this run only from random initial state), and the saturation arms of the packer's drop count, the funnel's idle count and the
   AXI4 checker's completed count and latency sum (the first proved in `make formal`, the
   others not yet). Test-plan cover points: 272 of 272; every cover property of `sva/`
-  (295) reached.
+  (300) reached.
 - `make mutants`: 47 of 50 mutants killed (30 monitor rows, re-pointed where the 1.1
   changes moved their lines, none redrawn since no drawn statement was removed; 10 funnel,
   10 watch); m04 and m27
@@ -323,8 +323,10 @@ that measured them.
   place of `primitives.v`: with the stock primitives a flop's new value reaches the next
   flop within the same edge in Verilator (seen on a three-flop chain).
 - CI time: `.ci/run` in a fresh clone of this tree with an empty HOME, restricted to two
-  cores (`taskset -c 0,1`, nproc 2; the monitor's two layouts ran on the other six):
-  3,646 s (60.8 minutes), closing `893 passed, 0 failed`. Test builds link one shared
+  cores (`taskset -c 0,1`, nproc 2; the other six cores carried the end of the monitor's
+  largest layout and the gate-level runs for its first 25 minutes): 2,307 s (38.5 minutes), closing `897
+  passed, 0 failed` (the run was of the tree before the README's layout lines and a
+  shared set-up task of the watch bench, whose two tests were rerun and pass). Test builds link one shared
   build of Verilator's run-time library and compile each model as one C++ file, lint and
   elab run one target per configuration, and the funnel's test builds are unoptimised
   (before those changes the suite took 74.2 minutes).
