@@ -573,6 +573,11 @@ is listed today.
   formal` and no mutant rows yet (they join at their release closure; the JTAG handshake
   and link proof runs in `make formal-sync-handshake`, outside CI); they have not been
   laid out, only synthesized (`make synth`).
+- The JTAG block's `rst_n` drops its bus master's valids without a handshake (the
+  specification's "The AXI4-Lite master"), and AXI4-Lite has one reset for master and
+  slave, but the specification does not say that the slaves it drives share that reset:
+  with a reset apart, a reset during an access breaks the protocol and the slaves' bound
+  checkers would stop a simulation. The tests give both one reset.
 - The JTAG block's IR and DR parallel registers update on the rising TCK edge that leaves
   Update-IR or Update-DR, half a period after the standard's falling edge (its
   specification states it); a debugger sees no difference.
