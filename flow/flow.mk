@@ -39,16 +39,13 @@ flow_make = TMPDIR=/tmp timeout $(FLOW_TIMEOUT) $(MAKE) -j1 --no-print-directory
   DESIGN_CONFIG=$(CURDIR)/flow/$(1)/config.mk WORK_HOME=$(FLOW_WORK)/$(1) APRON_ROOT=$(abspath $(FLOW_TREE)) \
   $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))
 
-# $(call flow_design,config): the flow's own DESIGN_NAME and DESIGN_NICKNAME of a
-# configuration, into <config>/design.txt, where the report finds its reports and top.
-flow_design = $(call flow_make,$(1)) print-DESIGN_NAME print-DESIGN_NICKNAME > $(FLOW_WORK)/$(1)/design.txt
-
 # $(call flow_source,config): a step's start: an empty flow folder, then the record of what the
 # step reads (values.txt: the variables that flow/<config>/config.mk and flow/common.mk export,
-# as the flow sees them; source.txt from it). $(call flow_recheck,config): its end.
+# as the flow sees them, DESIGN_NAME and DESIGN_NICKNAME among them, by which the report finds
+# its reports and top; source.txt from it). $(call flow_recheck,config): its end.
 flow_names  = $(shell sed -n 's/^export \([A-Za-z0-9_]*\).*/\1/p' flow/$(1)/config.mk flow/common.mk)
 flow_source = rm -rf $(addprefix $(FLOW_WORK)/$(1)/,results logs reports objects synth.status pnr.status \
-                design.txt source.txt values.txt) && mkdir -p $(FLOW_WORK)/$(1) \
+                source.txt values.txt) && mkdir -p $(FLOW_WORK)/$(1) \
   && $(call flow_make,$(1)) print-APRON_ORIGINS $(addprefix print-,$(call flow_names,$(1))) > $(FLOW_WORK)/$(1)/values.txt \
   && $(PYTHON) flow/report.py source $(FLOW_WORK) $(abspath $(FLOW_TREE)) $(1)
 flow_recheck = $(PYTHON) flow/report.py recheck $(FLOW_WORK) $(abspath $(FLOW_TREE)) $(1)
@@ -65,10 +62,7 @@ endif
 synth: $(FLOW_CONFIGS:%=synth-%)
 	@$(PYTHON) flow/report.py synth $(FLOW_WORK) $(abspath $(FLOW_TREE)) $(FLOW_CONFIGS)
 
-# The report targets write design.txt from the configurations as they are now, so they
-# also read a build made before design.txt existed.
 synth-report:
-	@$(foreach config,$(FLOW_CONFIGS),mkdir -p $(FLOW_WORK)/$(config) && $(call flow_design,$(config)) || true;)
 	@$(PYTHON) flow/report.py synth $(FLOW_WORK) $(abspath $(FLOW_TREE)) $(FLOW_CONFIGS)
 
 $(FLOW_ALL_CONFIGS:%=synth-%): synth-%:
@@ -76,8 +70,7 @@ $(FLOW_ALL_CONFIGS:%=synth-%): synth-%:
 	  echo "synth $*: $(FLOW_WORK)/$* holds a layout, kept (another BUILD, or make gate GATE_SYNTH=0)"; exit 1; fi
 	@$(call flow_source,$*)
 	@echo "synth $*: flow synthesis and pre-layout timing, log $(FLOW_WORK)/$*/synth.log"
-	@if { $(call flow_design,$*) \
-	      && $(call flow_make,$*) synth \
+	@if { $(call flow_make,$*) synth \
 	      && $(call flow_make,$*) run RUN_SCRIPT=$(CURDIR)/flow/prelayout_sta.tcl RUN_LOG_NAME_STEM=prelayout_sta \
 	      && $(call flow_recheck,$*); \
 	    } > $(FLOW_WORK)/$*/synth.log 2>&1; then echo PASS; else echo FAIL; fi > $(FLOW_WORK)/$*/synth.status
@@ -86,13 +79,12 @@ pnr: $(FLOW_CONFIGS:%=pnr-%)
 	@$(PYTHON) flow/report.py pnr $(FLOW_WORK) $(abspath $(FLOW_TREE)) $(FLOW_CONFIGS)
 
 pnr-report:
-	@$(foreach config,$(FLOW_CONFIGS),mkdir -p $(FLOW_WORK)/$(config) && $(call flow_design,$(config)) || true;)
 	@$(PYTHON) flow/report.py pnr $(FLOW_WORK) $(abspath $(FLOW_TREE)) $(FLOW_CONFIGS)
 
 $(FLOW_ALL_CONFIGS:%=pnr-%): pnr-%:
 	@$(call flow_source,$*)
 	@echo "pnr $*: flow to the routed design and its final report, log $(FLOW_WORK)/$*/pnr.log"
-	@if { $(call flow_design,$*) && $(call flow_make,$*) finish && $(call flow_recheck,$*); } > $(FLOW_WORK)/$*/pnr.log 2>&1; \
+	@if { $(call flow_make,$*) finish && $(call flow_recheck,$*); } > $(FLOW_WORK)/$*/pnr.log 2>&1; \
 	then echo PASS; else echo FAIL; fi > $(FLOW_WORK)/$*/pnr.status
 
 include tests/gate/gate.mk

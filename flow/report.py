@@ -3,8 +3,8 @@
 
 usage: report.py synth|pnr WORK_DIR TREE CONFIG...   (WORK_DIR/<config> is one flow's WORK_HOME)
        report.py source|recheck WORK_DIR TREE CONFIG   (at a step's start and end)
-Each configuration's top and nickname come from WORK_DIR/<config>/design.txt, the flow's own
-values written by the step. TREE is the tree whose rtl/ the flow reads; the constraints and
+Each configuration's top and nickname come from WORK_DIR/<config>/values.txt, the flow's own
+values written at the step's start. TREE is the tree whose rtl/ the flow reads; the constraints and
 settings are flow/ of the working folder. At a step's start, source writes source.txt (both
 commits, hashes of every file read, the configuration's variables as the flow saw them);
 recheck at its end fails if a hashed file changed. A missing report, an unparsed line, a
@@ -72,23 +72,15 @@ def check_setup_clean(config, path):
 
 
 def design(config, work):
-    """The flow's DESIGN_NAME and DESIGN_NICKNAME of a configuration, or None."""
-    path = f"{work}/design.txt"
-    text = read(config, path)
-    values = {}
-    if text is None:
+    """The flow's DESIGN_NAME and DESIGN_NICKNAME of a configuration as its step saw them, or None."""
+    values = flow_values(config, work)
+    if values is None:
         return None
-    for line in text.splitlines():
-        match = re.fullmatch(r"(DESIGN_NAME|DESIGN_NICKNAME): (\w+)", line.strip())
-        if not match:
-            fail(config, f"unparsed line in {path}: {line!r}")
-            continue
-        values[match.group(1)] = match.group(2)
     for key in ("DESIGN_NAME", "DESIGN_NICKNAME"):
         if key not in values:
-            fail(config, f"no {key} in {path}")
+            fail(config, f"no {key} in {work}/values.txt")
             return None
-    return values["DESIGN_NAME"], values["DESIGN_NICKNAME"]
+    return values["DESIGN_NAME"][1], values["DESIGN_NICKNAME"][1]
 
 
 def rtl_files(config, tree):
@@ -141,10 +133,10 @@ def group_hash(files):
 
 def commit(tree, folder):
     """The commit of the git work tree whose top is TREE, '+modified' when TREE/folder differs
-    from it; or why there is none."""
+    from it; or why there is none. Takes no index lock."""
     def git(*args):
-        return subprocess.run(["git", "-C", tree, *args], capture_output=True, text=True,
-                              check=True).stdout.strip()
+        return subprocess.run(["git", "--no-optional-locks", "-C", tree, *args], capture_output=True,
+                              text=True, check=True).stdout.strip()
     try:
         top = git("rev-parse", "--show-toplevel")
     except (OSError, subprocess.CalledProcessError):
@@ -153,8 +145,7 @@ def commit(tree, folder):
         return "none (inside the git work tree of another folder)"
     try:
         head = git("rev-parse", "HEAD")
-        dirty = subprocess.run(["git", "--no-optional-locks", "-C", tree, "status", "--porcelain", "--",
-                                folder], capture_output=True, text=True, check=True).stdout.strip()
+        dirty = git("status", "--porcelain", "--", folder)
     except (OSError, subprocess.CalledProcessError) as error:
         return f"none (git failed: {error})".replace("\n", " ")
     return head + ("+modified" if dirty else "")
